@@ -1,0 +1,255 @@
+// Shared widths, stream beats, configuration and record formats.
+package kfs_pkg;
+
+  // SIZES
+  localparam int unsigned LOG2_POINTS_MIN = 10;
+  localparam int unsigned LOG2_POINTS_MAX = 17;
+  localparam int unsigned LOG2_POINTS_DEFAULT = 17;
+  localparam int unsigned LANES = 8;  // samples per polarization per cycle
+  localparam int unsigned LOG2_LANES = 3;
+  localparam int unsigned CHANNELS_PER_CYCLE = 4;  // per polarization after separation
+  localparam int unsigned CHANNEL_BLOCKS = 16;
+  localparam int unsigned LOG2_CHANNEL_BLOCKS = 4;
+
+  // log2 of cycles per frame, channels per polarization and cycles per channel block
+  function automatic int unsigned log2_frame_cycles(int unsigned log2_points);
+    return log2_points - LOG2_LANES;
+  endfunction
+
+  function automatic int unsigned log2_channels(int unsigned log2_points);
+    return log2_points - 1;
+  endfunction
+
+  function automatic int unsigned log2_block_cycles(int unsigned log2_points);
+    return log2_points - 1 - 2 - LOG2_CHANNEL_BLOCKS;
+  endfunction
+
+  // WIDTHS
+  localparam int unsigned SAMPLE_W = 8;
+  localparam int unsigned DATA_W = 18;  // complex component from PFB to separation
+  localparam int unsigned COEF_W = 18;
+  localparam int unsigned TWIDDLE_W = 16;
+  localparam int unsigned STOKES_W = 16;
+  localparam int unsigned STOKES_I_W = STOKES_W + 1;
+  localparam int unsigned SK_SUM_W = 24;
+  localparam int unsigned SK_S2_W = 28;
+  localparam int unsigned INTEG_SUM_W = 32;
+  localparam int unsigned FLAG_COUNT_W = 16;
+  localparam int unsigned SPECTRUM_W = 48;
+  localparam int unsigned PPS_COUNT_W = 32;
+  localparam int unsigned SAMPLE_OFFSET_W = 32;
+  localparam int unsigned CONFIG_COUNT_W = 16;
+  localparam int unsigned FFT_STAGES_MAX = LOG2_POINTS_MAX;
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_BURST_MAX = 16;
+  localparam int unsigned AXI_OUTSTANDING_MAX = 32;
+  localparam int unsigned RECORD_LENGTH_W = 24;  // bytes, header included
+  localparam int unsigned RINGS = 2;
+  localparam int unsigned RING_INTEGRATOR = 0;
+  localparam int unsigned RING_FILTERBANK = 1;
+
+  // SAMPLE AND DATA TYPES
+  typedef logic signed [SAMPLE_W-1:0] kfs_sample_t;
+  typedef kfs_sample_t [LANES-1:0] kfs_sample_lanes_t;  // sample 0 in bits [7:0]
+
+  typedef struct packed {
+    logic signed [DATA_W-1:0] re;
+    logic signed [DATA_W-1:0] im;
+  } kfs_complex_t;
+
+  typedef kfs_complex_t [LANES-1:0] kfs_complex_lanes_t;
+  typedef kfs_complex_t [CHANNELS_PER_CYCLE-1:0] kfs_channels_t;
+
+  typedef struct packed {
+    logic [STOKES_W-1:0]        xx;
+    logic [STOKES_W-1:0]        yy;
+    logic signed [STOKES_W-1:0] xy_re;
+    logic signed [STOKES_W-1:0] xy_im;
+  } kfs_stokes_t;
+
+  typedef kfs_stokes_t [CHANNELS_PER_CYCLE-1:0] kfs_stokes_channels_t;
+
+  // SPECTRUM TAG AND FRAME STREAM
+  typedef struct packed {
+    logic [SPECTRUM_W-1:0]      spectrum;
+    logic [PPS_COUNT_W-1:0]     pps_count;      // accepted PPS edges since start of time base
+    logic [SAMPLE_OFFSET_W-1:0] sample_offset;  // samples since that edge
+    logic [CONFIG_COUNT_W-1:0]  config_count;   // parameter set the spectrum is made under
+    logic                       diode_on;
+  } kfs_tag_t;
+
+  typedef struct packed {
+    logic        zero_filled;
+    logic        diode_transition;
+    logic        fft_overflow;
+    logic [15:0] saturation_count;  // Stokes saturations, saturating count
+  } kfs_status_t;
+
+  // Tag is meaningful on frame_start beats, status on frame_end beats.
+  typedef struct packed {
+    logic        valid;
+    logic        frame_start;
+    logic        frame_end;
+    kfs_tag_t    tag;
+    kfs_status_t status;
+  } kfs_frame_t;
+
+  // SK TO FILTERBANK
+  typedef struct packed {
+    logic [CHANNELS_PER_CYCLE-1:0]                  masked;
+    logic [CHANNELS_PER_CYCLE-1:0][STOKES_I_W-1:0] stokes_i;
+  } kfs_power_channels_t;
+
+  // SK TO INTEGRATOR
+  // Defined with the SK unit, between these two labels.
+
+  // END SK TO INTEGRATOR
+
+  // RECORD STREAMS TO THE DMA
+  // A record is record_start .. record_end on valid beats. abort may be
+  // asserted on any cycle while a record is open, and ends it. The header is
+  // sampled on the record_end beat. length is sampled on the record_start beat.
+  typedef struct packed {
+    logic                       valid;
+    logic                       record_start;
+    logic                       record_end;
+    logic                       abort;
+    logic [RECORD_LENGTH_W-1:0] length;
+  } kfs_record_ctrl_t;
+
+  localparam int unsigned DUMP_CHANNEL_W = 4 * INTEG_SUM_W + FLAG_COUNT_W;  // 144
+  localparam int unsigned DUMP_W = CHANNELS_PER_CYCLE * DUMP_CHANNEL_W;  // 576
+
+  // One channel of an integrator record, memory order from the LSB
+  typedef struct packed {
+    logic [FLAG_COUNT_W-1:0]       flag_count;
+    logic signed [INTEG_SUM_W-1:0] xy_im;
+    logic signed [INTEG_SUM_W-1:0] xy_re;
+    logic [INTEG_SUM_W-1:0]        yy;
+    logic [INTEG_SUM_W-1:0]        xx;
+  } kfs_dump_channel_t;
+
+  typedef kfs_dump_channel_t [CHANNELS_PER_CYCLE-1:0] kfs_dump_data_t;
+
+  // RECORD HEADER
+  // 128 bytes reserved at the start of every record and written last. Word 0
+  // is bits [31:0]. Fields marked DMA are filled by the DMA, the rest by the
+  // unit that makes the record.
+  localparam int unsigned HEADER_BYTES = 128;
+  localparam int unsigned HEADER_W = HEADER_BYTES * 8;
+  localparam logic [15:0] HEADER_MAGIC = 16'h4B46;
+  localparam logic [7:0] HEADER_VERSION = 8'd1;
+  localparam logic [7:0] RECORD_TYPE_INTEGRATOR = 8'd0;
+  localparam logic [7:0] RECORD_TYPE_FILTERBANK = 8'd1;
+
+  typedef struct packed {
+    logic [14:0] blanked_blocks;  // SK blocks blanked in this channel block
+    logic [16:0] diode_on_spectra;  // unblanked diode-on spectra integrated
+  } kfs_block_word_t;
+
+  typedef struct packed {
+    logic [5:0]  reserved;
+    logic        restart;           // first record after a start or commit
+    logic        saturation;        // any Stokes saturation
+    logic        fft_overflow;      // any FFT stage overflow
+    logic        diode_transition;  // any spectrum in a diode transition
+    logic        zero_filled;       // any zero-filled spectrum
+    logic        diode_on;          // diode state at the first spectrum
+  } kfs_header_flags_t;
+
+  typedef struct packed {
+    kfs_block_word_t [CHANNEL_BLOCKS-1:0] block_word;  // words 16 to 31, block 0 in word 16
+    logic [31:0]                          reserved_15;
+    logic [31:0]                          reserved_14;
+    logic [31:0]                          masked_channels;   // filterbank
+    logic [31:0]                          spectra;           // spectra per record (L or S)
+    logic [31:0]                          blanked_blocks;    // sum over channel blocks
+    logic [31:0]                          flagged_blocks;    // channel SK blocks flagged
+    logic [31:0]                          saturation_count;
+    logic [31:0]                          overflow_spectra;
+    logic [31:0]                          drop_count;        // DMA
+    logic [15:0]                          format;            // word 6 upper half
+    logic [CONFIG_COUNT_W-1:0]            config_count;      // word 6 lower half
+    logic [SAMPLE_OFFSET_W-1:0]           sample_offset;
+    logic [PPS_COUNT_W-1:0]               pps_count;
+    kfs_header_flags_t                    flags;             // word 3 upper half
+    logic [15:0]                          first_spectrum_hi;
+    logic [31:0]                          first_spectrum_lo;
+    logic [31:0]                          length;            // DMA, bytes with header
+    logic [15:0]                          magic;             // DMA
+    logic [7:0]                           version;           // DMA
+    logic [7:0]                           record_type;       // DMA
+  } kfs_header_t;
+
+  // CONFIGURATION
+  // Parameter set committed from the shadow registers. Every pipeline point
+  // loads the fields it uses on the first frame_start beat whose
+  // tag.config_count differs from the count it last loaded.
+  typedef struct packed {
+    logic [FFT_STAGES_MAX-1:0] fft_shift;  // bit s shifts stage s, stage 0 first
+    logic [4:0]                stokes_shift;
+    logic [8:0]                sk_m;  // 16 to 256
+    logic [4:0]                sk_s2_shift;
+    logic [15:0]               sk_t_lo;
+    logic [15:0]               sk_t_hi;
+    logic [16:0]               integ_length;  // L, 64 to 65,536
+    logic                      fb_enable;
+    logic [2:0]                fb_channel_log2;  // C = 2^n, 0 to 6
+    logic [8:0]                fb_time_sum;      // S, 1 to 256
+    logic [1:0]                fb_bits;          // 0: 8 bits, 1: 4 bits, 2: 2 bits
+    logic [4:0]                fb_shift;
+    logic                      diode_enable;
+    logic [15:0]               diode_period;     // spectra
+    logic [15:0]               diode_on;         // spectra on per period
+    logic [7:0]                diode_settle;     // spectra blanked after the window
+    logic                      source_enable;    // test source replaces the ADC
+    logic [31:0]               source_tone_step; // phase step per sample, 2^32 per turn
+    logic [7:0]                source_tone_amplitude;
+    logic [7:0]                source_noise_amplitude;
+  } kfs_cfg_t;
+
+  // Settings that act at once, outside the commit
+  typedef struct packed {
+    logic        align_check_enable;
+    logic [7:0]  overrange_level;  // |sample| at or above counts as overrange
+    logic        histogram_start;  // pulse
+    logic [31:0] histogram_cycles;
+  } kfs_ingress_live_t;
+
+  typedef struct packed {
+    logic                   enable;
+    logic [AXI_ADDR_W-1:12] base;  // 4 KB aligned
+    logic [31:12]           size;  // bytes, multiple of 4 KB
+    logic [31:0]            tail;  // byte offset written by the host
+    logic [15:0]            irq_count;
+    logic [31:0]            irq_timeout;  // cycles, 0 disables
+  } kfs_ring_cfg_t;
+
+  // TABLE ACCESS FROM APB
+  localparam int unsigned TABLE_INDEX_W = 20;
+  typedef enum logic [1:0] {
+    TABLE_PFB_COEF  = 2'd0,
+    TABLE_FB_GAIN   = 2'd1,
+    TABLE_HISTOGRAM = 2'd2
+  } kfs_table_id_e;
+
+  // One request per access, held until done. done is a one-cycle pulse.
+  typedef struct packed {
+    logic                     valid;
+    logic                     write;
+    kfs_table_id_e            table_id;
+    logic [TABLE_INDEX_W-1:0] index;
+    logic [APB_DATA_W-1:0]    wdata;
+  } kfs_table_req_t;
+
+  typedef struct packed {
+    logic                  done;
+    logic                  error;
+    logic [APB_DATA_W-1:0] rdata;
+  } kfs_table_rsp_t;
+
+endpackage
