@@ -7,7 +7,11 @@ module kfs_rst_sync #(
     output logic rst_sync_n   // released STAGES cycles after rst_n rises
 );
 
+  // The chain is the one place where the asynchronous reset meets the data
+  // input of a flop, which is the purpose of the module.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] chain_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
