@@ -1,0 +1,186 @@
+Filterbank (kfs_filterbank)
+===========================
+
+The filterbank makes the high-time-resolution output of ring 1. It takes
+Stokes I and the kurtosis mask from the SK unit every spectrum, sums C
+adjacent channels and S spectra, applies a gain and an offset per output
+channel, requantizes to 8, 4 or 2 bits and packs the result into one record
+per S spectra. The time sums live in a per-output-channel accumulator RAM, and
+the gains and offsets in a host-loaded table RAM. Both are single-port RAMs whose
+words hold eight output channels, twice the rate of one cycle, so the
+datapath reads each RAM at most every second cycle and the cycles between are
+free for the accumulator writes and the host's table accesses.
+
+Ports
+-----
+
+================================  =========  =================================================
+Port                              Direction  Meaning
+================================  =========  =================================================
+``cfg``                           in         committed configuration, ``fb_*`` fields used
+``sk_filterbank_frame``           in         frame beat from the SK unit
+``sk_filterbank_power``           in         Stokes I (17 bits) and mask of four channels
+``table_req``                     in         table request broadcast by control
+``table_rsp``                     out        answer to requests for ``TABLE_FB_GAIN``
+``filterbank_dma_ctrl``           out        ring 1 record control (``kfs_record_ctrl_t``)
+``filterbank_dma_data``           out        ring 1 beat of 128 bits
+``filterbank_dma_header``         out        record header, valid on ``record_end``
+``filterbank_ctrl_config_count``  out        configuration count last loaded
+``filterbank_busy``               out        a beat is in the pipeline or a record is open
+================================  =========  =================================================
+
+Configuration
+-------------
+
+The unit keeps its own copy of the filterbank fields and loads it on a restart
+spectrum. A frame_start beat is a restart when it is the first frame_start
+after reset, when the input valid was low on the cycle before it (a new run),
+or when its ``tag.config_count`` differs from the count last loaded.
+``filterbank_ctrl_config_count`` shows the count last loaded and is 0 after
+reset. Out-of-range settings are clamped as below.
+
+=====================  ==================================  =====================
+Field                  Effective value                     Symbol
+=====================  ==================================  =====================
+``fb_enable``          0 makes no records                  
+``fb_channel_log2``    c = min(value, 6), C = 2^c          c, C
+``fb_time_sum``        S = 1 for 0, 256 above 256          S
+``fb_bits``            8 bits for 0, 4 for 1, 2 otherwise  b, code 0, 1, 2
+``fb_shift``           0 to 31                             sh
+=====================  ==================================  =====================
+
+Arithmetic
+----------
+
+Input channel n of spectrum j carries I_j[n] = ``stokes_i`` (XX + YY, 0 to
+131,070) and its mask bit. A masked channel contributes 0 in place of its
+value. There are V = N/(2C) output channels. For output channel o the unit
+forms the channel sum and rounds off c low bits half up:
+
+.. math::
+
+   T_j[o] = \sum_{i=0}^{C-1} I_j[oC+i], \qquad
+   U_j[o] = \left\lfloor (T_j[o] + 2^{c-1}) / 2^c \right\rfloor \ (c > 0), \quad U_j[o] = T_j[o] \ (c = 0)
+
+U fits 17 bits, so the time sum A[o] of U over the S spectra of a record fits
+the 25-bit accumulator for every S. With g the gain and f the offset of output
+channel o from the table, the output value is
+
+.. math::
+
+   P = A[o] \cdot g, \qquad
+   Q = \left\lfloor (P + 2^{sh-1}) / 2^{sh} \right\rfloor \ (sh > 0), \quad Q = P \ (sh = 0)
+
+.. math::
+
+   y[o] = \mathrm{clip}(Q + f,\ 0,\ 2^b - 1)
+
+so the output is unsigned. Every add is exact, and nothing saturates before
+the final clip.
+
+Records
+-------
+
+The spectra of a run are numbered from the restart spectrum, and record r
+takes spectra rS to rS+S-1 of that numbering. A record is emitted when its
+last spectrum has arrived. When a restart or a stop comes before that, the
+spectra already summed are discarded and nothing of the record reaches the
+DMA. With ``fb_enable`` = 0 no record is made and the RAMs are left alone.
+
+The payload holds y[0] to y[V-1] in b-bit fields. Value o lies in beat
+o div (128/b) at bits (o mod (128/b)).b upwards, so output channel 0 is in the
+lowest bits of the first beat. A payload shorter than one beat is padded with
+zero bits. The record length is 128 + 16.ceil(V.b/128) bytes.
+
+* ``record_start`` is set on the first payload beat and ``length`` holds the
+  record length for the whole record.
+* ``record_end`` is set on the last payload beat, which may be the first.
+* The header is valid from before ``record_end`` until the next record's last
+  spectrum ends.
+* Payload beats leave while the last spectrum streams in, and the record ends
+  a few cycles after that spectrum's frame_end beat.
+
+The chain only stops or restarts between spectra, so a record that has begun
+to leave is always completed. A frame that loses its input valid before its
+frame_end is broken. If the broken frame is the last spectrum of a record
+whose first beat has left, ``abort`` is asserted for one cycle with
+``valid`` low, 25 cycles after the first cycle without input valid, and no
+beat of that record follows. Otherwise nothing of the record leaves.
+
+Header
+------
+
+The unit fills these fields of ``kfs_header_t`` and drives every other field
+with zeros, including the fields that the DMA owns.
+
+============================  ======================================================
+Field                         Value
+============================  ======================================================
+``first_spectrum_*``          ``tag.spectrum`` of the record's first spectrum
+``pps_count``                 ``tag.pps_count`` of the first spectrum
+``sample_offset``             ``tag.sample_offset`` of the first spectrum
+``config_count``              ``tag.config_count`` of the first spectrum
+``flags.diode_on``            ``tag.diode_on`` of the first spectrum
+``flags.zero_filled``         OR of ``status.zero_filled`` over the S spectra
+``flags.diode_transition``    OR of ``status.diode_transition``
+``flags.fft_overflow``        OR of ``status.fft_overflow``
+``flags.saturation``          set when any ``status.saturation_count`` is nonzero
+``flags.restart``             set when the first spectrum is a restart spectrum
+``spectra``                   S
+``format``                    S-1 in bits [15:8], c in bits [4:2], code in bits [1:0]
+``masked_channels``           masked input channels summed over the S spectra
+``overflow_spectra``          spectra with ``status.fft_overflow`` set
+``saturation_count``          sum of ``status.saturation_count`` over the S spectra
+============================  ======================================================
+
+Reset
+-----
+
+A reset ends the unit's work at once. Beats in flight and an open record are
+dropped without ``abort`` or ``record_end``, because the DMA is reset with the
+unit. The loaded configuration returns to ``fb_enable`` = 0 and count 0, so
+the first frame_start after the reset is a restart. The table RAM keeps its
+contents, but after power-up they are undefined until the host loads them.
+
+Gain and offset table
+---------------------
+
+The table has one entry per output channel, index o from 0 to N/2-1. Entry o
+serves output channel o at every C.
+
+=========  ======  =============================================
+Bits       Field   Meaning
+=========  ======  =============================================
+[14:0]     g       gain, unsigned integer 0 to 32,767
+[15]               ignored on write, 0 on read
+[23:16]    f       offset, two's complement, -128 to 127
+[31:24]            ignored on write, 0 on read
+=========  ======  =============================================
+
+A request answers with a ``done`` pulse a few cycles after it is seen. The
+table RAM serves the datapath first, so a request can wait one cycle for its
+read and one for its write. The unit ignores ``table_req`` in the cycle of its
+``done`` pulse, and control must drop ``valid`` in the cycle after it.
+
+* A read returns the entry and is served at any time.
+* A write is refused (``error`` = 1, table unchanged) when the loaded
+  ``fb_enable`` is 1 and the unit is running, that is, the input valid is
+  high or ``filterbank_busy`` is high.
+* An index of N/2 or more is refused for reads and writes.
+
+Because the table words hold eight entries and the RAM has no write mask, a
+write reads the word and writes it back with one entry changed.
+
+Memory
+------
+
+============  =============  ==========
+Array         Words x bits   Type
+============  =============  ==========
+accumulator   N/16 x 200     kfs_ram_sp
+gain table    N/16 x 184     kfs_ram_sp
+============  =============  ==========
+
+The accumulator is read on the word's cycle and written three cycles later.
+The first spectrum of a record does not read it and the last does not write
+it, so its contents after reset are never used.

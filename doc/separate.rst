@@ -1,0 +1,126 @@
+Reorder and separation (kfs_separate)
+=====================================
+
+The separation unit takes the packed complex spectrum Z = X + jY from the FFT
+in bit-reversed order and delivers the two real-input spectra X and Y in
+natural channel order, four channels of each polarization per cycle. One frame
+is held in an in-place buffer of N complex words while the next is written,
+so a spectrum leaves the unit one frame after it arrived. The unit has no
+parameter from the committed configuration and no host state.
+
+Ports
+-----
+
+=========================  =========  ==================================================
+Port                       Direction  Meaning
+=========================  =========  ==================================================
+``fft_separate_frame``     in         frame beat from the FFT (``kfs_frame_t``)
+``fft_separate_data``      in         eight complex bins, 18-bit re and im
+``separate_stokes_frame``  out        frame beat to the Stokes unit
+``separate_stokes_x``      out        X of four channels, channel 4c+i in element i
+``separate_stokes_y``      out        Y of the same four channels
+=========================  =========  ==================================================
+
+Input and output order
+----------------------
+
+A frame has N/8 beats. At frame cycle t (0 <= t < N/8), input lane l carries
+bin rev(8t+l) of Z, where rev reverses the LOG2_POINTS bits of its argument.
+At output frame cycle c, element i of both output vectors carries channel
+k = 4c+i, so channels 0 to N/2-1 leave in ascending order over N/8 cycles.
+Bin N/2 of Z has no channel and is dropped.
+
+Arithmetic
+----------
+
+The output for channel k uses Z[k] and its partner P = Z[N-k], where bin 0 is
+its own partner (P = Z[0] for k = 0). With a and b for the real and imaginary
+parts, the unit forms four sums of two 18-bit values:
+
+===========  ==================
+Output       Sum s
+===========  ==================
+``x.re``     a(Z[k]) + a(P)
+``x.im``     b(Z[k]) - b(P)
+``y.re``     b(Z[k]) + b(P)
+``y.im``     a(P) - a(Z[k])
+===========  ==================
+
+These are X[k] = (Z[k] + Z*[N-k]) / 2 and Y[k] = (Z[k] - Z*[N-k]) / 2j before
+the halving. Each sum is halved with round half to even and clipped:
+
+.. math::
+
+   r = \mathrm{clip}\left(\mathrm{rne}(s / 2),\ -131071,\ 131071\right)
+
+where rne rounds an exact half to the even neighbour (s = 3 gives 2, s = 5
+gives 2, s = -3 gives -2, s = -1 gives 0). The clip only acts when an input
+component is -131072, which the FFT never sends. For channel 0 the rule gives
+X[0] = (a(Z[0]), 0) and Y[0] = (b(Z[0]), 0).
+
+Timing
+------
+
+Input frame F leaves as output frame F. The output frame_start beat of frame F
+comes exactly N/8 + 6 cycles after its input frame_start beat, and the output
+beats follow on consecutive cycles. While frames arrive back to back, the
+output runs back to back as well, one frame behind.
+
+* The tag of frame F is carried on its output frame_start beat unchanged.
+* The status of frame F is carried on its output frame_end beat unchanged.
+  The unit learns nothing of its own, because the adds cannot overflow.
+* The output valid is high on exactly the N/8 beats of every output frame.
+
+When the input valid falls after a frame_end, the unit keeps running until the
+last frame it took in has been emitted, then drops its output valid. The first
+frame of a run fills the buffer and produces no output until the next frame
+starts or the run stops.
+
+A reset drops every frame held in the unit and clears the output valid at
+once. After it the unit waits for the frame_start of a new run.
+
+A new run must not begin while the last frame of the previous run is still
+being emitted. The PFB warm-up of three frames makes this hold in the chain,
+and the unit's checker asserts it.
+
+Buffer organization
+-------------------
+
+We keep one buffer of N words of 36 bits, split into a low half (bins 0 to
+N/2-1, written from even lanes) and a high half (bins N/2 to N-1, written
+from odd lanes). Each half is read four words per cycle while the next frame
+is written four words per cycle into the slots just read. The low half is read
+in ascending bin order. The high half is read in descending order, so read
+position p holds bin N-1-p, and channel k pairs with position k-1. The word at
+position 4c+3 is therefore held for one cycle to serve channel 4c+4, and the
+last position (bin N/2) is discarded.
+
+With K = LOG2_POINTS-1 address bits per half, the write order within a half is
+the bit reversal of the low-half read order. A half therefore alternates
+between two address mappings from frame to frame. The low half uses identity
+and K-bit reversal, and the high half uses identity and complemented K-bit
+reversal. The logical address of a low-half word is its bin, and that of a
+high-half word is its bin minus N/2.
+
+Each half has four banks of N/8 words in two-port RAM. A physical address a
+lies in bank a[1:0] XOR a[K-1:K-2] at bank word a[K-1:2]. In both mappings the
+four reads and the four writes of one cycle fall in four different banks.
+Single port RAM cannot serve here, because each bank reads and writes every
+cycle.
+
+A slot is written one cycle after it is read, so a bank never reads and writes
+one word in the same cycle, with one exception. Bin N-1 is the last word
+written in a frame (lane 7 of its last beat) and the first word read from the
+high half, and both accesses meet in high bank 0. We skip that read and
+forward the word from a register instead. The checker asserts the bank rule
+and the absence of any other same-word access.
+
+Memory
+------
+
+==================  ============  ==============
+Array               Words x bits  Type
+==================  ============  ==============
+low half, 4 banks   N/8 x 36      kfs_ram_1r1w
+high half, 4 banks  N/8 x 36      kfs_ram_1r1w
+==================  ============  ==============

@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Build and run the filterbank unit test at each size.
+set -euo pipefail
+cd "$(dirname "$0")/../../.."
+
+build=build/filterbank
+status=0
+for log2_points in ${SIZES:-10 11}; do
+  work=${build}/n${log2_points}
+  mkdir -p "${work}"
+  count=$(python3 dv/unit/filterbank/filterbank_model.py generate --log2-points "${log2_points}" \
+    --seed "${log2_points}" --vectors "${work}/vectors.hex" --expected "${work}/expected.npy")
+  # Lint runs on its own, so warnings from shared files must not stop the test build.
+  verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique \
+    --x-assign unique -j 2 --Mdir "${work}/obj" --top-module tb_filterbank \
+    -GLOG2_POINTS="${log2_points}" rtl/common/kfs_pkg.sv rtl/common/kfs_macro_pkg.sv rtl/common/kfs_ram_sp.sv \
+    rtl/filterbank/kfs_filterbank_table.sv rtl/filterbank/kfs_filterbank_pack.sv \
+    rtl/filterbank/kfs_filterbank.sv rtl/filterbank/kfs_filterbank_checker.sv \
+    dv/unit/filterbank/tb_filterbank.sv >"${work}/build.log" 2>&1 \
+    || { cat "${work}/build.log"; exit 1; }
+  if ! "${work}/obj/Vtb_filterbank" +verilator+rand+reset+2 +verilator+seed+"${log2_points}" \
+    +vectors="${work}/vectors.hex" +count="${count}" +out="${work}/output.txt"; then
+    echo "FAIL filterbank LOG2_POINTS=${log2_points}: simulation error"
+    status=1
+    continue
+  fi
+  python3 dv/unit/filterbank/filterbank_model.py check --log2-points "${log2_points}" \
+    --expected "${work}/expected.npy" --output "${work}/output.txt" || status=1
+done
+exit "${status}"

@@ -1,0 +1,67 @@
+// Assertions on the filterbank RAM port, table port and record stream.
+module kfs_filterbank_checker
+  import kfs_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             acc_read,
+    input logic             acc_write,
+    input logic             gain_read,
+    input logic             table_ram_en,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the handshake fields are checked
+    input kfs_table_req_t   table_req,
+    input kfs_table_rsp_t   table_rsp,
+    input kfs_record_ctrl_t filterbank_dma_ctrl
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The checker samples the asynchronous reset as a disable condition.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // RAM PORTS
+  a_accumulator_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acc_read && acc_write));
+
+  a_gain_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gain_read && table_ram_en));
+
+  // TABLE PORT
+  a_done_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rsp.done |=> !table_rsp.done);
+
+  a_done_answers_own_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_rsp.done |-> (table_req.valid && table_req.table_id == TABLE_FB_GAIN));
+
+  a_error_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rsp.error |-> table_rsp.done);
+
+  // RECORD STREAM
+  logic record_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_open_q <= 1'b0;
+    end else if (filterbank_dma_ctrl.abort) begin
+      record_open_q <= 1'b0;
+    end else if (filterbank_dma_ctrl.valid) begin
+      record_open_q <= (record_open_q | filterbank_dma_ctrl.record_start)
+                     & ~filterbank_dma_ctrl.record_end;
+    end
+  end
+
+  a_start_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (filterbank_dma_ctrl.valid && filterbank_dma_ctrl.record_start) |-> !record_open_q);
+
+  a_beat_inside_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filterbank_dma_ctrl.valid |-> (record_open_q || filterbank_dma_ctrl.record_start));
+
+  a_abort_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filterbank_dma_ctrl.abort |-> (record_open_q && !filterbank_dma_ctrl.valid));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
