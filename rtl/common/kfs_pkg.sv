@@ -105,7 +105,86 @@ package kfs_pkg;
   } kfs_power_channels_t;
 
   // SK TO INTEGRATOR
-  // Defined with the SK unit, between these two labels.
+  localparam int unsigned SK_M_W = 9;  // M, 16 to 256
+  localparam int unsigned INTEG_LENGTH_W = 17;  // L, 64 to 65,536
+  localparam int unsigned SK_COUNT_W = 9;  // spectra of one SK block
+
+  typedef struct packed {
+    logic                       flagged;       // kurtosis out of range, block not blanked
+    logic                       s2_saturated;  // S2 at full scale, block not blanked
+    logic [SK_SUM_W-1:0]        xx;
+    logic [SK_SUM_W-1:0]        yy;
+    logic signed [SK_SUM_W-1:0] xy_re;
+    logic signed [SK_SUM_W-1:0] xy_im;
+  } kfs_release_channel_t;
+
+  // Counts over the M spectra of one SK block
+  typedef struct packed {
+    logic [SK_COUNT_W-1:0] diode_on_spectra;
+    logic [SK_COUNT_W-1:0] overflow_spectra;
+    logic [23:0]           saturation_count;
+    logic                  zero_filled;
+    logic                  diode_transition;
+    logic                  fft_overflow;
+    logic                  saturation;
+  } kfs_release_stats_t;
+
+  // One beat of a release pass. Pass fields are constant over the pass.
+  typedef struct packed {
+    logic                                          valid;
+    logic                                          pass_start;
+    logic                                          pass_end;
+    logic [LOG2_CHANNEL_BLOCKS-1:0]                block;
+    logic                                          integ_first;   // block opens an integration
+    logic                                          fresh;         // first integration after restart
+    logic                                          blanked;
+    logic                                          restart;       // pulse, no beat on that cycle
+    logic                                          stop;          // pulse, no beat on that cycle
+    logic [SK_M_W-1:0]                             sk_m;
+    logic [INTEG_LENGTH_W-1:0]                     integ_length;
+    kfs_tag_t                                      first_tag;     // first spectrum of the SK block
+    kfs_release_stats_t                            stats;
+    kfs_release_channel_t [CHANNELS_PER_CYCLE-1:0] channel;
+  } kfs_release_t;
+
+  // Parameter set loaded by the SK unit at a restart
+  typedef struct packed {
+    logic [CONFIG_COUNT_W-1:0] config_count;
+    logic [SK_M_W-1:0]         sk_m;
+    logic [4:0]                s2_shift;
+    logic [15:0]               t_lo;
+    logic [15:0]               t_hi;
+    logic [INTEG_LENGTH_W-1:0] integ_length;
+  } kfs_sk_params_t;
+
+  // Per-beat control from the block schedule
+  typedef struct packed {
+    logic                           valid;        // beat of a running frame
+    logic                           frame_start;
+    logic                           frame_end;
+    logic                           beat_odd;
+    logic                           pass_start;
+    logic                           pass_end;
+    logic [LOG2_CHANNEL_BLOCKS-1:0] block;
+    logic                           active;       // block past its lead-in
+    logic                           sk_first;     // first spectrum of an SK block
+    logic                           release_pass; // release of the previous SK block
+    logic                           blanked;
+    logic                           mask_valid;
+    logic                           restart;
+    logic                           stop;
+  } kfs_sk_ctrl_t;
+
+  // Release pass description, queued from the schedule to the output
+  typedef struct packed {
+    logic                      integ_first;
+    logic                      fresh;
+    logic                      blanked;
+    logic [SK_M_W-1:0]         sk_m;
+    logic [INTEG_LENGTH_W-1:0] integ_length;
+    kfs_tag_t                  first_tag;
+    kfs_release_stats_t        stats;
+  } kfs_sk_pass_t;
 
   // END SK TO INTEGRATOR
 
@@ -117,7 +196,10 @@ package kfs_pkg;
     logic                       valid;
     logic                       record_start;
     logic                       record_end;
+    // abort is reserved only in languages other than SystemVerilog
+    /* verilator lint_off SYMRSVDWORD */
     logic                       abort;
+    /* verilator lint_on SYMRSVDWORD */
     logic [RECORD_LENGTH_W-1:0] length;
   } kfs_record_ctrl_t;
 
@@ -152,7 +234,7 @@ package kfs_pkg;
   } kfs_block_word_t;
 
   typedef struct packed {
-    logic [5:0]  reserved;
+    logic [9:0]  reserved;
     logic        restart;           // first record after a start or commit
     logic        saturation;        // any Stokes saturation
     logic        fft_overflow;      // any FFT stage overflow

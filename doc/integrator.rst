@@ -1,0 +1,189 @@
+Long integrator
+===============
+
+The integrator (``kfs_integrator``) adds the SK release passes of each channel
+into four 32-bit Stokes sums and a flag count, and sends every finished
+integration to ring 0 of the DMA. The block schedule of the SK unit (see the
+SK unit's specification) decides when each channel block starts a new
+integration. The integrator follows the release stream and keeps only the
+record state and the header counts.
+
+The RAM is single-buffered. When the first SK block of a new integration is
+released, the old word of each channel is read out to the DMA and the new
+block is written in its place, in the same read-modify-write. Because the
+integration boundary rolls across the 16 channel blocks, a record leaves as 16
+dumps spread over 15L/16 spectra.
+
+Ports
+-----
+
+=========================  =====  ======================  ================================================
+Port                       Dir    Type                    Use
+=========================  =====  ======================  ================================================
+``clk``                    in     logic
+``rst_n``                  in     logic                   asynchronous, active low
+``sk_integrator_release``  in     ``kfs_release_t``       release stream from the SK unit
+``integrator_dma_ctrl``    out    ``kfs_record_ctrl_t``   ring 0 record control
+``integrator_dma_data``    out    ``kfs_dump_data_t``     four channels per beat
+``integrator_dma_header``  out    ``kfs_header_t``        held from the last data beat of the record
+``integrator_busy``        out    logic                   a record is open or release beats are in flight
+=========================  =====  ======================  ================================================
+
+RAM word
+--------
+
+Each channel has a 144-bit word with the layout of ``kfs_dump_channel_t``:
+XX, YY, Re XY and Im XY sums (32 bits, XX and YY unsigned, XY signed) and a
+16-bit flag count. The words sit in one single-port RAM of N/16 words of eight
+channels (1,152 bits). Word w holds channels 8w to 8w+7. It is read on the
+even beat of a pass and written back on an odd cycle, so the port serves four
+channels per cycle.
+
+The sums never overflow. An integration adds at most L <= 65,536 spectra of
+16-bit values, and 65,535 x 65,536 < 2^32 for XX and YY, while
+-32,768 x 65,536 = -2^31 for XY. The arithmetic is exact, without wrap or
+saturation. The flag count is at most L/M = 4,096.
+
+Update in a release pass
+------------------------
+
+For each channel of a release beat, with the released sums sign-extended (XY)
+or zero-extended (XX, YY) to 32 bits:
+
+* ``integ_first`` = 1: the word is loaded with the released sums, and the flag
+  count with ``flagged``. When ``fresh`` = 0 the old word is also dumped.
+* ``integ_first`` = 0: each sum adds the released value and the flag count adds
+  ``flagged``.
+
+Flagged and blanked channels release zeros, so they add nothing to the sums.
+Blanked blocks are not counted as flags (their ``flagged`` bit is 0); they are
+counted per channel block in the header instead. After a restart the first
+integration of every channel block is written without a dump, so RAM contents
+from an earlier run or from power-up never leave the chip.
+
+Every channel therefore integrates exactly
+
+    L - M.(flag_count + blanked_blocks[c])
+
+spectra, where c is its channel block and ``blanked_blocks[c]`` is the
+header's ``block_word[c].blanked_blocks``.
+
+Dump and record
+---------------
+
+A dump is the old words of one channel block, N/32 channels sent channel 0 of
+the block upward, four channels per beat (element 0 of
+``integrator_dma_data`` is the lowest channel), on N/128 consecutive cycles.
+Each dump beat leaves four cycles after its release beat. At full size a dump is
+4,096 channels in 1,024 cycles.
+
+A record is the 16 dumps of one integration r, block 0 first and block 15
+last. Its first spectrum is the base B_r, the first spectrum of block 0's
+integration r. ``record_start`` is set on the first beat of block 0's dump
+and ``record_end`` on the last beat of block 15's dump. The length, given on
+``record_start``, is 128 + 18.N/2 bytes (1,179,776 at full size). Between the
+dumps of one record the control bus is idle, and dumps of two records never
+interleave, because block 15's dump of record r precedes block 0's dump of
+record r+1 by at least L/16 spectra.
+
+A restart or a stop ends an open record with a one-cycle ``abort`` (with
+``valid`` low), so the DMA drops it whole. The integrator takes this from
+the ``restart`` and ``stop`` pulses of the release stream, which come after
+every pass of the old run. No record of the new run starts before its own
+block 0 dumps a complete integration, so a record never mixes parameter sets
+and never holds stale words.
+
+Header
+------
+
+The header is built during the record's 16 dumps and is held on
+``integrator_dma_header`` from the ``record_end`` beat until the next record
+starts. Fields the DMA fills (``record_type``, ``version``,
+``magic``, ``length``, ``drop_count``) are sent as zero, as are ``format``,
+``masked_channels`` and ``reserved_15``.
+
+======================================  ===========================================================
+Field                                   Value
+======================================  ===========================================================
+``first_spectrum_hi``, ``_lo``          B_r, from the tag of spectrum B_r
+``pps_count``, ``sample_offset``        of spectrum B_r
+``config_count``                        of spectrum B_r
+``spectra``                             L
+``flags.diode_on``                      ``tag.diode_on`` of spectrum B_r
+``flags.zero_filled``                   OR of ``status.zero_filled`` over spectra B_r to B_r+L-1
+``flags.diode_transition``              OR of ``status.diode_transition`` over the same spectra
+``flags.fft_overflow``                  OR of ``status.fft_overflow`` over the same spectra
+``flags.saturation``                    any nonzero ``status.saturation_count`` over the same spectra
+``flags.restart``                       1 for record 0 after a restart, else 0
+``overflow_spectra``                    spectra B_r to B_r+L-1 with ``status.fft_overflow``
+``saturation_count``                    sum of ``status.saturation_count`` over B_r to B_r+L-1
+``flagged_blocks``                      sum of the flag counts of all N/2 channels
+``blanked_blocks``                      sum of ``block_word[c].blanked_blocks`` over c
+``block_word[c].blanked_blocks``        blanked SK blocks in integration r of block c
+``block_word[c].diode_on_spectra``      diode-on spectra in the unblanked SK blocks of that integration
+``reserved_14``                         channel SK blocks with S2 saturation (unblanked), all channels
+======================================  ===========================================================
+
+The per-spectrum counts and flags cover spectra B_r to B_r+L-1, which is
+block 0's own integration. The remaining blocks' spectra show up only through
+their blanked-block counts.
+
+Calibration with the noise diode
+--------------------------------
+
+A record can be split into diode-on and diode-off data with
+``block_word[c].diode_on_spectra`` and ``block_word[c].blanked_blocks``. The
+spectra integrated by block c are L - M.``blanked_blocks[c]`` minus the
+flagged spectra of each channel, and ``diode_on_spectra`` of them had the
+diode on. For calibration, each diode state should start at a record base and
+last at least 2L spectra. Record r spans B_r to B_r + 31L/16 - 1 over its 16
+blocks, so this guarantees records that see one diode state only, apart from
+the transition spectra, which blank their SK blocks.
+
+Busy
+----
+
+``integrator_busy`` is high while a record is open or a release beat or pulse
+is still inside the integrator's pipeline. It falls after the abort of a
+stopped run.
+
+Checker
+-------
+
+``kfs_integrator_checker`` asserts that every integration of a channel block
+gets exactly L/M release passes before its dump (count invariant), that dumps
+of one record come in block order 0 to 15 without interleaving, that record
+beats stay inside record_start and record_end, that abort only ends an open
+record, and that no dump leaves for a fresh integration.
+
+Tests
+-----
+
+``dv/unit/sk_integrator/run.sh`` builds the SK unit and the integrator
+together in ``build/sk_integrator`` at LOG2_POINTS 10 (frames of 128 cycles)
+and feeds random Stokes frames straight into the SK input. A Python model
+written from this specification and the SK unit's one (``sk_model.py``,
+numpy) makes the stimulus and the expected output, and compares every ring 0
+record (data beats, length, header), every beat of the filterbank stream
+(Stokes I and mask) and the total of ``sk_ctrl_flagged_event``. The simulation
+starts from random state with assertions on, and each case has a fixed seed.
+
+=====================  ===================================================================
+Case                   What it checks
+=====================  ===================================================================
+``release``            M = 16, L = 64, noisy, steady and bursty channels, tainted spectra
+                       and diode switching: flagged and blanked release passes, header
+                       fields, diode-on counts
+``m256``               M = 256, L = 1,024, s2_shift at its minimum of 12
+``restart``            commits change M, L, s2_shift and thresholds while running (16 to
+                       256 and back), with a commit at a spectrum that aborts a dump:
+                       no record mixes parameter sets, records never interleave, the mask
+                       is unmasked until each block's first evaluation
+``stop``               stop during a dump, a short gap, restart: the open record is
+                       aborted and the first records after the restart hold no stale data
+``s2sat``              s2_shift below s_min at M = 256 and M = 16 with loud input: S2
+                       saturates, channels flag, and ``reserved_14`` counts them
+``count``              Im XY = 1 on every channel: each channel's Im XY sum equals
+                       L - M.(flag count + blanked blocks) in every record
+``long``               L = 65,536, M = 256 (two full records), the same count check
+=====================  ===================================================================

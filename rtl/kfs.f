@@ -1,0 +1,40 @@
+rtl/common/kfs_pkg.sv
+rtl/common/kfs_ram_sp.sv
+rtl/common/kfs_ram_1r1w.sv
+rtl/common/kfs_rst_sync.sv
+rtl/ingress/kfs_ingress.sv
+rtl/ingress/kfs_ingress_diode.sv
+rtl/ingress/kfs_ingress_histogram.sv
+rtl/ingress/kfs_ingress_pattern.sv
+rtl/ingress/kfs_ingress_sine_table.sv
+rtl/ingress/kfs_ingress_source.sv
+rtl/pfb/kfs_pfb.sv
+rtl/fft/kfs_fft.sv
+rtl/fft/kfs_fft_cmul.sv
+rtl/fft/kfs_fft_cross.sv
+rtl/fft/kfs_fft_delay.sv
+rtl/fft/kfs_fft_lane_rotator.sv
+rtl/fft/kfs_fft_rotator.sv
+rtl/fft/kfs_fft_sdf_stage.sv
+rtl/fft/kfs_twiddle.sv
+rtl/fft/kfs_twiddle_table.sv
+rtl/separate/kfs_separate.sv
+rtl/stokes/kfs_stokes.sv
+rtl/sk/kfs_sk.sv
+rtl/sk/kfs_sk_eval.sv
+rtl/sk/kfs_sk_schedule.sv
+rtl/integrator/kfs_integrator.sv
+rtl/filterbank/kfs_filterbank.sv
+rtl/filterbank/kfs_filterbank_pack.sv
+rtl/filterbank/kfs_filterbank_table.sv
+rtl/dma/kfs_dma.sv
+rtl/dma/kfs_dma_axi_write.sv
+rtl/dma/kfs_dma_fifo.sv
+rtl/dma/kfs_dma_ingest.sv
+rtl/dma/kfs_dma_ring.sv
+rtl/ctrl/kfs_ctrl.sv
+rtl/ctrl/kfs_ctrl_pps.sv
+rtl/ctrl/kfs_ctrl_run.sv
+rtl/ctrl/kfs_ctrl_stats.sv
+rtl/ctrl/kfs_ctrl_table.sv
+rtl/top/kfs_top.sv
