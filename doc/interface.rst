@@ -1,0 +1,607 @@
+Interface
+=========
+
+Kalaupapa-FFTS is one block on one clock (``clk``, 384 MHz) with one
+active-low asynchronous reset. Samples arrive on two 64-bit lanes, the host
+configures the block over APB4, records leave over an AXI4 write master into
+two host rings, and a PPS input, a noise-diode output and a level interrupt
+complete the pins. This note gives what is seen at those pins and in the
+registers. Unit arithmetic is in the unit notes (``ingress.rst``,
+``pfb.rst``, ``fft.rst``, ``twiddle.rst``, ``separate.rst``, ``stokes.rst``,
+``sk.rst``, ``integrator.rst``, ``filterbank.rst``, ``dma.rst``).
+
+We number cycles by the clock edge that starts them. A signal "in cycle t" is
+its value between the edge that starts t and the edge that ends it. An APB
+access cycle is a cycle with PSEL, PENABLE and PREADY high.
+
+Ports
+-----
+
+===============  ======  =====  ===============================================================
+Port             Dir     Width  Timing and meaning
+===============  ======  =====  ===============================================================
+``clk``          in      1      384 MHz, every flop is on its rising edge
+``rst_n``        in      1      asynchronous assert, released internally two edges later
+``adc_x_data``   in      64     eight 8-bit two's complement samples, sample 0 in [7:0]
+``adc_x_valid``  in      1      beat of ``adc_x_data`` is valid
+``adc_y_data``   in      64     as ``adc_x_data``, polarization Y
+``adc_y_valid``  in      1      beat of ``adc_y_data`` is valid
+``apb_psel``     in      1      APB4 select
+``apb_penable``  in      1      APB4 enable
+``apb_pwrite``   in      1      1 for a write
+``apb_paddr``    in      16     byte address, bits [1:0] must be 0
+``apb_pwdata``   in      32     write data
+``apb_pstrb``    in      4      byte strobes, must be 4'hF on writes
+``apb_pprot``    in      3      ignored
+``apb_prdata``   out     32     read data, valid in the access cycle with PREADY
+``apb_pready``   out     1      see APB below
+``apb_pslverr``  out     1      error, valid in the access cycle with PREADY
+``m_axi_aw*``    out     AXI4   write address channel, ADDR 64 bits, ID 4 bits, see ``dma.rst``
+``m_axi_w*``     out     AXI4   write data channel, DATA 128 bits, see ``dma.rst``
+``m_axi_b*``     in/out  AXI4   write response channel, see ``dma.rst``
+``m_axi_ar*``    out     AXI4   held inactive (ARVALID 0, other outputs 0)
+``m_axi_r*``     in/out  AXI4   inputs ignored, RREADY held at 1
+``pps``          in      1      PPS, retimed to ``clk`` by the board
+``noise_diode``  out     1      noise-diode drive, see ``ingress.rst``
+``irq``          out     1      level interrupt, high while any enabled status bit is set
+===============  ======  =====  ===============================================================
+
+ADC lanes
+~~~~~~~~~
+
+The lanes are registered once in the ingress. We call the beat on the pins in
+cycle t "pin beat t". A pin beat in which either valid bit is low is replaced
+by zeros on both polarizations and counted (``ingress.rst`` has the exact
+rule). Nothing on the lanes is captured while the internal reset is asserted.
+
+PPS
+~~~
+
+``pps`` must reach the block already retimed to ``clk``. It is registered once
+with no synchronizer, because a synchronizer's one-cycle uncertainty would
+start beams 8 samples apart. Only rising edges matter. If the pin is first
+high in cycle T, the edge is seen in cycle T+1, and we call T+1 the edge's
+cycle below.
+
+AXI
+~~~
+
+The AXI4 master writes only. It uses one AWID (0), INCR bursts of up to 16
+beats of 16 bytes that never cross 4 KB, WSTRB all ones, and at most 32 bursts
+outstanding. The rules for rings, bursts, responses and errors are in
+``dma.rst``. AWVALID and WVALID are low while the internal reset is asserted.
+
+APB
+~~~
+
+The slave is APB4 with 32-bit data. Register accesses complete in the first
+access cycle (no wait state). Table data accesses hold PREADY low until the
+addressed unit answers (see Table windows). PSTRB must be all ones on a
+write, and a write with any strobe low is refused with PSLVERR and changes
+nothing. PSTRB is not looked at on reads. PPROT is ignored.
+
+PSLVERR is raised, and the access changes nothing, for:
+
+* an unmapped address, including any address with bits [1:0] not zero,
+* a write to a read-only register,
+* a write to a shadow register while a commit is pending,
+* a write to a ring's base or size while that ring is enabled,
+* a CONTROL write that is refused (see Run control),
+* a table access that the addressed unit refuses.
+
+Reads of write-only registers return 0 without error.
+
+Register map
+------------
+
+All registers are 32 bits at byte addresses. Bits not listed read as 0 and
+are ignored on writes. Access types: RW read and write, RO read only (a write
+is refused), WO write only (reads 0), W1C read, and writing 1 clears a bit.
+
+=========  =====================  ======  ==============================================
+Address    Name                   Access  Contents
+=========  =====================  ======  ==============================================
+0x0000     ID                     RO      0x4B46_0100
+0x0004     BUILD                  RO      [4:0] LOG2_POINTS
+0x0008     CONTROL                WO      commands
+0x000C     STATUS                 RO      run, commit and PPS state
+0x0010     COMMIT_SPECTRUM_LO     RW      commit spectrum A, bits [31:0]
+0x0014     COMMIT_SPECTRUM_HI     RW      [15:0] commit spectrum A, bits [47:32]
+0x0018     CONFIG_COUNT           RO      [15:0] ingress count, [31:16] filterbank count
+0x0020     IRQ_STATUS             W1C     interrupt status
+0x0024     IRQ_ENABLE             RW      interrupt enable, same bits
+0x0028     FFT_OVERFLOW           W1C     [16:0] sticky overflow per FFT stage
+0x0100     FFT_SHIFT              RW      shadow, [16:0] ``fft_shift``
+0x0104     STOKES_SHIFT           RW      shadow, [4:0] ``stokes_shift``
+0x0108     SK_M                   RW      shadow, [8:0] ``sk_m``
+0x010C     SK_S2_SHIFT            RW      shadow, [4:0] ``sk_s2_shift``
+0x0110     SK_T_LO                RW      shadow, [15:0] ``sk_t_lo``
+0x0114     SK_T_HI                RW      shadow, [15:0] ``sk_t_hi``
+0x0118     INTEG_LENGTH           RW      shadow, [16:0] ``integ_length``
+0x011C     FB_CONTROL             RW      shadow, filterbank fields
+0x0120     FB_TIME_SUM            RW      shadow, [8:0] ``fb_time_sum``
+0x0124     DIODE_CONTROL          RW      shadow, diode enable and settle
+0x0128     DIODE_PERIOD           RW      shadow, [15:0] ``diode_period``
+0x012C     DIODE_ON               RW      shadow, [15:0] ``diode_on``
+0x0130     SOURCE_CONTROL         RW      shadow, test source enable and amplitudes
+0x0134     SOURCE_TONE_STEP       RW      shadow, [31:0] ``source_tone_step``
+0x0200     INGRESS_CONTROL        RW      live ingress settings
+0x0204     HISTOGRAM_CYCLES       RW      [31:0] ``histogram_cycles``
+0x0208     HISTOGRAM_CONTROL      WO      [0] start a histogram program
+0x0300     RING0_CONTROL          RW      [0] enable
+0x0304     RING0_BASE_LO          RW      [31:12] base address bits [31:12]
+0x0308     RING0_BASE_HI          RW      [31:0] base address bits [63:32]
+0x030C     RING0_SIZE             RW      [31:12] size in bytes, multiple of 4 KB
+0x0310     RING0_TAIL             RW      [31:0] tail byte offset
+0x0314     RING0_HEAD             RO      [31:0] head byte offset from the DMA
+0x0318     RING0_IRQ_COUNT        RW      [15:0] records per interrupt request
+0x031C     RING0_IRQ_TIMEOUT      RW      [31:0] cycles, 0 disables
+0x0340     RING1_*                        as ring 0, at 0x0340 to 0x035C
+0x0400     STAT_*                 RO      14 statistics counters, see Statistics
+0x0500     PPS_PERIOD             RW      [31:0] expected PPS period in cycles, 0 disables
+0x0504     PPS_TOLERANCE          RW      [15:0] tolerance in cycles
+0x0508     PPS_LATCH_SPECTRUM_LO  RO      latched spectrum, bits [31:0]
+0x050C     PPS_LATCH_SPECTRUM_HI  RO      [15:0] latched spectrum bits [47:32], [31] valid
+0x0510     PPS_LATCH_OFFSET       RO      latched sample offset within the spectrum
+0x0514     PPS_LATCH_COUNT        RO      PPS count of the latched second
+0x0518     PPS_COUNT              RO      PPS count of the current cycle
+0x0600     PFB_COEF_INDEX         RW      [19:0] coefficient window index
+0x0604     PFB_COEF_DATA          RW      coefficient window data
+0x0608     FB_GAIN_INDEX          RW      [19:0] gain and offset window index
+0x060C     FB_GAIN_DATA           RW      gain and offset window data
+0x0610     HISTOGRAM_INDEX        RW      [19:0] histogram window index
+0x0614     HISTOGRAM_DATA         RW      histogram window data (the unit refuses writes)
+=========  =====================  ======  ==============================================
+
+Every address not in this table is unmapped. Within a ring block, offsets
+0x20 to 0x3F are unmapped.
+
+Identification and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+ID reads 0x4B46_0100: 0x4B46 in [31:16] and version 1.0 in [15:0]. BUILD
+reads LOG2_POINTS of the build.
+
+CONTROL takes one command per write. A write with more than one of bits
+[3:0] set is refused.
+
+====  ============  ==================================================================
+Bit   Name          Action
+====  ============  ==================================================================
+0     START         start now, or as soon as the chain is idle; refused unless stopped
+1     START_PPS     start on the next accepted PPS edge; refused unless stopped, or if
+                    PPS_PERIOD is 0
+2     STOP          stop the run and cancel a start that is waiting; never refused
+3     ARM           arm a commit at COMMIT_SPECTRUM; refused while a commit is pending
+8     STATS_CLEAR   clear every statistics counter; may be combined with one command
+====  ============  ==================================================================
+
+"Stopped" means that STATUS bits 0 to 2 are all 0.
+
+STATUS:
+
+====  ==================  =====================================================================
+Bit   Name                Meaning
+====  ==================  =====================================================================
+0     RUN_ACTIVE          a run was started and no STOP has been written since
+1     START_PENDING       START was written and waits for the chain to go idle
+2     PPS_START_ARMED     START_PPS was written and waits for an accepted PPS edge
+3     INGRESS_RUNNING     ``ingress_ctrl_running``, the ingress is sending frames
+4     CHAIN_BUSY          a frame or record is in flight anywhere in the chain
+5     COMMIT_PENDING      a commit is armed or taken and not yet complete
+6     COMMIT_ARMED        armed, the ingress has not reached spectrum A yet
+7     COMMIT_TAKEN        spectrum A has begun, its parameters are on the way
+8     LATE_ARM            the last ARM was refused as late; cleared by an accepted ARM
+9     PPS_LOCKED          the PPS checker accepts edges
+====  ==================  =====================================================================
+
+STATUS is 0 after reset.
+
+Shadow registers
+~~~~~~~~~~~~~~~~
+
+The shadow registers hold every field of the parameter set ``kfs_cfg_t``. The
+units use the committed bank ``cfg``, loaded from the shadows as described in
+Commit. Values are not range-checked, and each unit note says how it treats
+values outside its range.
+
+=====================  =======  =============================  ===========
+Register               Bits     Field                          Reset
+=====================  =======  =============================  ===========
+FFT_SHIFT              [16:0]   ``fft_shift``, bit s stage s   0x0AAAA
+STOKES_SHIFT           [4:0]    ``stokes_shift``               17
+SK_M                   [8:0]    ``sk_m``                       64
+SK_S2_SHIFT            [4:0]    ``sk_s2_shift``                10
+SK_T_LO                [15:0]   ``sk_t_lo``                    0
+SK_T_HI                [15:0]   ``sk_t_hi``                    0xFFFF
+INTEG_LENGTH           [16:0]   ``integ_length`` (L)           1024
+FB_CONTROL             [0]      ``fb_enable``                  0
+FB_CONTROL             [6:4]    ``fb_channel_log2``            0
+FB_CONTROL             [9:8]    ``fb_bits``                    0
+FB_CONTROL             [20:16]  ``fb_shift``                   0
+FB_TIME_SUM            [8:0]    ``fb_time_sum`` (S)            1
+DIODE_CONTROL          [0]      ``diode_enable``               0
+DIODE_CONTROL          [15:8]   ``diode_settle``               0
+DIODE_PERIOD           [15:0]   ``diode_period``               64
+DIODE_ON               [15:0]   ``diode_on``                   32
+SOURCE_CONTROL         [0]      ``source_enable``              0
+SOURCE_CONTROL         [15:8]   ``source_tone_amplitude``      0
+SOURCE_CONTROL         [23:16]  ``source_noise_amplitude``     0
+SOURCE_TONE_STEP       [31:0]   ``source_tone_step``           0
+=====================  =======  =============================  ===========
+
+The defaults are the FFT note's schedule, s2_shift = 10 as the smallest safe
+shift for M = 64 in the SK note, open SK thresholds, L = 1024, the filterbank
+off at C = 1, S = 1 and 8 bits, the diode off and the test source off. The
+Stokes shift of 17 puts the mean channel power of 20 LSB rms white noise near
+1,000 LSB under the default FFT schedule.
+
+Live ingress settings
+~~~~~~~~~~~~~~~~~~~~~
+
+These act at once and are not part of a commit.
+
+==================  =======  ============================  ==========
+Register            Bits     Field                         Reset
+==================  =======  ============================  ==========
+INGRESS_CONTROL     [0]      ``align_check_enable``        0
+INGRESS_CONTROL     [15:8]   ``overrange_level``           127
+HISTOGRAM_CYCLES    [31:0]   ``histogram_cycles``          65,536
+HISTOGRAM_CONTROL   [0]      ``histogram_start``           WO
+==================  =======  ============================  ==========
+
+Writing 1 to HISTOGRAM_CONTROL bit 0 in access cycle t drives
+``histogram_start`` high in cycle t+1 only.
+
+Rings
+~~~~~
+
+Both rings have the same eight registers. They drive ``kfs_ring_cfg_t`` to
+the DMA, whose note defines head, tail, room, coalescing and the enable rule.
+
+==================  =======  ================================  =======
+Register            Bits     Field                             Reset
+==================  =======  ================================  =======
+RINGr_CONTROL       [0]      ``enable``                        0
+RINGr_BASE_LO       [31:12]  ``base`` bits [31:12]             0
+RINGr_BASE_HI       [31:0]   ``base`` bits [63:32]             0
+RINGr_SIZE          [31:12]  ``size`` in bytes                 0
+RINGr_TAIL          [31:0]   ``tail``                          0
+RINGr_HEAD          [31:0]   ``dma_ctrl_head[r]``, RO          0
+RINGr_IRQ_COUNT     [15:0]   ``irq_count``                     1
+RINGr_IRQ_TIMEOUT   [31:0]   ``irq_timeout``                   0
+==================  =======  ================================  =======
+
+Base and size are refused while the ring's enable bit is set, so the geometry
+never changes under the DMA. Bits [11:0] of BASE_LO and SIZE read as 0.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS bits are set by the events below and cleared by writing 1. If an
+event and a clear of the same bit fall in one cycle, the bit stays set.
+``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE and follows a status or
+enable change in the cycle after the event or the access.
+
+====  ===============  ==============================================================
+Bit   Name             Set by
+====  ===============  ==============================================================
+0     RING0            ``dma_ctrl_irq[0]`` (coalesced in the DMA)
+1     RING1            ``dma_ctrl_irq[1]``
+2     COMMIT_DONE      a pending commit completes
+3     LATE_ARM         an ARM is refused as late
+4     PPS_MISSING      the PPS checker finds a missing edge
+5     PPS_DOUBLED      the PPS checker finds a doubled edge
+6     PPS_ACCEPTED     the PPS checker accepts an edge
+7     AXI_ERROR        ``dma_ctrl_axi_error_event``
+8     RECORD_DROPPED   ``dma_ctrl_dropped_event`` of either ring
+9     FFT_OVERFLOW     any bit of ``fft_ctrl_overflow``
+====  ===============  ==============================================================
+
+FFT_OVERFLOW bit s is set in the cycle after a pulse on
+``fft_ctrl_overflow[s]`` and cleared by writing 1, with the same rule when
+both meet.
+
+Statistics
+~~~~~~~~~~
+
+Each counter is 32 bits, starts at 0 after reset and saturates at
+0xFFFF_FFFF. STATS_CLEAR sets every counter to the increment of its own
+access cycle, so an event in that cycle is kept.
+
+=======  ========================  =================================================
+Address  Name                      Adds, per cycle
+=======  ========================  =================================================
+0x0400   STAT_SPECTRA              1 per ``ingress_ctrl_spectrum_event``
+0x0404   STAT_PUBLISHED0           1 per ``dma_ctrl_published_event[0]``
+0x0408   STAT_PUBLISHED1           1 per ``dma_ctrl_published_event[1]``
+0x040C   STAT_DROPPED0             1 per ``dma_ctrl_dropped_event[0]``
+0x0410   STAT_DROPPED1             1 per ``dma_ctrl_dropped_event[1]``
+0x0414   STAT_AXI_ERRORS           1 per ``dma_ctrl_axi_error_event``
+0x0418   STAT_ZERO_FILLED          1 per zero-filled pin beat
+0x041C   STAT_OVERRANGE            ``ingress_ctrl_overrange_event`` (0 to 16 samples)
+0x0420   STAT_PATTERN_ERRORS       1 per ``ingress_ctrl_pattern_error_event``
+0x0424   STAT_PPS_MISSING          1 per missing PPS edge
+0x0428   STAT_PPS_DOUBLED          1 per doubled PPS edge
+0x042C   STAT_FFT_OVERFLOW         1 per cycle with any ``fft_ctrl_overflow`` bit
+0x0430   STAT_SATURATION           1 per ``stokes_ctrl_saturation_event`` (spectra)
+0x0434   STAT_FLAGGED              ``sk_ctrl_flagged_event`` (0 to 31)
+=======  ========================  =================================================
+
+Run control
+-----------
+
+Start
+~~~~~
+
+The chain is idle in a cycle where ``chain_busy`` and
+``ingress_ctrl_running`` are both low. ``ctrl_ingress_start`` is a one-cycle
+pulse, and a pulse in cycle t makes pin beat t sample 0 of spectrum 0.
+
+* Immediate start. For a START write whose access cycle is a, let i be the
+  first cycle at or after a in which the chain is idle. The start pulse is in
+  cycle i+1, so pin beat i+1 is sample 0. With an idle chain this is pin beat
+  a+1. While the chain is still draining, STATUS shows START_PENDING.
+* Start on PPS. After a START_PPS write, the first PPS edge that the checker
+  accepts in a cycle where the chain is idle, and was idle in the cycle
+  before, starts the run. With the pin first high in cycle T, the edge's
+  cycle is T+1, the start pulse is in cycle T+1, and pin beat T+1 is sample 0
+  of spectrum 0. An accepted edge that finds the chain busy is skipped.
+
+Stop
+~~~~
+
+A STOP write with access cycle a pulses ``ctrl_ingress_stop`` in cycle a+1.
+The ingress ends the run after the spectrum that holds pin beat a+1, frames in
+flight drain, and the integrator and filterbank abort their open records, which
+the DMA drops whole. A STOP also cancels a waiting START or START_PPS and an
+untaken commit (see Commit). A STOP while stopped still pulses the output,
+which the ingress ignores.
+
+Commit
+------
+
+``ctrl_units_cfg`` is the committed bank. Every unit reloads the fields it
+uses on the first frame_start whose ``tag.config_count`` differs from the
+count it loaded last, so a spectrum is processed with one parameter set from
+end to end, and a change of count restarts the block schedule and the
+filterbank at that spectrum.
+
+``cfg`` is loaded from the shadows at these points:
+
+* While RUN_ACTIVE is 0, the chain is idle and no start pulse is high, ``cfg``
+  follows the shadows, so a shadow write with access cycle a shows in ``cfg``
+  from cycle a+1. In the start pulse cycle and during the run ``cfg`` holds.
+* An accepted ARM with access cycle a loads every shadow into ``cfg`` at the
+  end of cycle a.
+
+An ARM is a commit at spectrum A = {COMMIT_SPECTRUM_HI, COMMIT_SPECTRUM_LO},
+read in the access cycle. Let s be ``ingress_ctrl_spectrum`` in the access
+cycle a, the first spectrum whose commit decision the ingress makes in cycle
+a+1 or later.
+
+* If ``ingress_ctrl_running`` is high and s > A, the arm is late. It completes
+  without error, changes nothing else, sets STATUS.LATE_ARM and
+  IRQ_STATUS.LATE_ARM.
+* Otherwise ``ctrl_ingress_commit_armed`` is high from cycle a+1 with
+  ``ctrl_ingress_commit_spectrum`` = A, COMMIT_PENDING and COMMIT_ARMED are
+  set, and LATE_ARM is cleared.
+
+Arming while stopped is allowed for any A. The ingress takes the commit on
+spectrum A of the next run, including A = 0, and an A inside the PFB warm-up
+also works because each unit switches on the first frame it sees with a new
+count.
+
+The ingress takes the commit in the cycle it decides spectrum A and pulses
+``ingress_ctrl_commit_taken``. From the next cycle ``commit_armed`` is low,
+COMMIT_TAKEN is set, and the new count is read from
+``ingress_ctrl_config_count`` one cycle after the take. The commit then stays
+pending until either ``filterbank_ctrl_config_count`` equals that count (the
+filterbank is the last point that uses parameters), or the chain is idle
+because the run ended before spectrum A reached the filterbank. The commit
+completes in the cycle this holds. IRQ_STATUS.COMMIT_DONE, COMMIT_PENDING and
+COMMIT_TAKEN show it from the next cycle.
+
+While COMMIT_PENDING is set, every shadow write is refused and a further ARM
+is refused. COMMIT_SPECTRUM may still be written, and it has no effect on the
+pending commit.
+
+A STOP write while the commit is armed and not taken cancels it:
+``commit_armed`` falls in the next cycle, COMMIT_PENDING clears, and no
+COMMIT_DONE is raised. A taken commit is never cancelled and completes as
+described. If the take and the STOP write fall in the same cycle, the take
+wins. ``cfg`` keeps the armed values after a cancel, and the next start
+reloads it from the shadows, which could not change meanwhile.
+
+PPS and time base
+-----------------
+
+Checker
+~~~~~~~
+
+With P = PPS_PERIOD and T = PPS_TOLERANCE, an edge is good when it comes
+between P-T and P+T cycles, both included, after the reference point. The
+reference point is the last accepted edge, or the last expected edge when
+one was missing. T should stay below P/2.
+
+* After reset, and after every PPS_PERIOD write, the checker is unlocked. The
+  first edge becomes the reference. Each later edge that is not good becomes
+  the new reference and starts the count again. If no edge comes by the
+  reference plus P+T, the checker waits for a new first edge.
+* The second consecutive good edge is the first accepted edge, and the
+  checker is locked from then on.
+* Locked, a good edge is accepted and becomes the reference. An edge before
+  P-T is doubled: it is counted, raises PPS_DOUBLED and is otherwise ignored.
+  If no edge has come by P+T, the edge is missing: in the cycle at reference
+  plus P+T it is counted and raises PPS_MISSING, and the reference moves to
+  reference plus P, so the next edge is measured against the flywheel's
+  expectation.
+* P = 0 disables the checker. No edge is accepted or flagged, START_PPS is
+  refused, and the time base runs free.
+
+Time base
+~~~~~~~~~
+
+``ctrl_ingress_pps_count`` and ``ctrl_ingress_sample_offset`` give the time of
+pin beat t in cycle t. The count starts at 0 after reset, and the offset
+counts 8 samples per cycle and wraps at 2^32.
+
+* In the cycle of an accepted edge the count rises by one and the offset is 0
+  (that pin beat starts the new second).
+* For a missing edge the second is taken to have begun at the expected edge.
+  In the cycle after the missing decision the count rises by one and the
+  offset is 8(T+1), so the next expected edge is one period later.
+* Doubled or unaccepted edges do not touch the time base.
+
+PPS_COUNT reads the count of the access cycle.
+
+Latch
+~~~~~
+
+In the cycle of each accepted edge the block latches the run position of that
+cycle's pin beat. The position counts from the last start pulse: pin beat t+k
+after a start pulse in cycle t is spectrum floor(k / (N/8)) at sample offset
+8 (k mod N/8) within it.
+
+=====================  =================================================================================================================
+Register               Value latched at an accepted edge
+=====================  =================================================================================================================
+PPS_LATCH_SPECTRUM_LO  spectrum number, bits [31:0]
+PPS_LATCH_SPECTRUM_HI  [15:0] spectrum number bits [47:32], [31] 1 when a run is active (a start pulse in this cycle, or RUN_ACTIVE set)
+PPS_LATCH_OFFSET       sample offset within that spectrum
+PPS_LATCH_COUNT        the new PPS count
+=====================  =================================================================================================================
+
+For a start on PPS the latch reads spectrum 0, offset 0 and valid.
+
+Table windows
+-------------
+
+Each window has an index register and a data register. A data access sends
+one request on the table port with the window's table id, the index and, for
+writes, PWDATA. The request is held until the addressed unit answers with
+done. With the access cycle a, the request is on the port from cycle a+1, and
+with done in cycle d the access completes in cycle d+1, with the unit's read
+data and PSLVERR set if the unit set error. The request is low again from
+cycle d+1. After an access without error the index rises by one, so a table can be
+streamed. A refused access leaves the index.
+
+===============  ============  ====================================================
+Window           Table id      Index and data
+===============  ============  ====================================================
+PFB_COEF         PFB_COEF      coefficient n of h[n], 0 to 2N-1, of the stored half;
+                               18-bit two's complement in [17:0]; staging, order
+                               and refusal while running in ``pfb.rst``
+FB_GAIN          FB_GAIN       output channel; gain and offset layout and the
+                               write rule in ``filterbank.rst``
+HISTOGRAM        HISTOGRAM     pol*256 + bin, 32-bit count, read only, see
+                               ``ingress.rst``
+===============  ============  ====================================================
+
+Record formats
+--------------
+
+A record in host memory is the 128-byte header followed by the payload, the
+whole rounded up to 16 bytes. Word w of the header is bytes 4w to 4w+3, little
+endian, so word 0 is bits [31:0] of ``kfs_header_t``. Ring 0 carries
+integrator records (type 0), ring 1 filterbank records (type 1).
+
+====  =======  ==========================  ================================================================  =========
+Word  Bits     Field                       Meaning                                                           Filled by
+====  =======  ==========================  ================================================================  =========
+0     [7:0]    ``record_type``             0 integrator, 1 filterbank                                        DMA
+0     [15:8]   ``version``                 1                                                                 DMA
+0     [31:16]  ``magic``                   0x4B46                                                            DMA
+1     [31:0]   ``length``                  bytes with the header                                             DMA
+2     [31:0]   ``first_spectrum_lo``       first spectrum, bits [31:0]                                       source
+3     [15:0]   ``first_spectrum_hi``       first spectrum, bits [47:32]                                      source
+3     [16]     ``flags.diode_on``          diode state at the first spectrum                                 source
+3     [17]     ``flags.zero_filled``       any zero-filled spectrum                                          source
+3     [18]     ``flags.diode_transition``  any diode transition spectrum                                     source
+3     [19]     ``flags.fft_overflow``      any FFT overflow                                                  source
+3     [20]     ``flags.saturation``        any Stokes saturation                                             source
+3     [21]     ``flags.restart``           first record after a start or commit                              source
+3     [31:22]  reserved                    0                                                                 source
+4     [31:0]   ``pps_count``               PPS count of the first spectrum                                   source
+5     [31:0]   ``sample_offset``           sample offset of the first spectrum                               source
+6     [15:0]   ``config_count``            parameter set of the record                                       source
+6     [31:16]  ``format``                  filterbank format, 0 for ring 0                                   source
+7     [31:0]   ``drop_count``              records of this ring dropped since its previous published record  DMA
+8     [31:0]   ``overflow_spectra``        spectra with FFT overflow                                         source
+9     [31:0]   ``saturation_count``        Stokes saturations                                                source
+10    [31:0]   ``flagged_blocks``          channel SK blocks flagged                                         source
+11    [31:0]   ``blanked_blocks``          SK blocks blanked, all channel blocks                             source
+12    [31:0]   ``spectra``                 L (ring 0) or S (ring 1)                                          source
+13    [31:0]   ``masked_channels``         masked channels, 0 for ring 0                                     source
+14    [31:0]   ``reserved_14``             ring 0 S2 saturations, ring 1 zero                                source
+15    [31:0]   ``reserved_15``             0                                                                 source
+16+c  [16:0]   ``block_word[c]``           diode-on spectra, channel block c                                 source
+16+c  [31:17]  ``block_word[c]``           blanked SK blocks, channel block c                                source
+====  =======  ==========================  ================================================================  =========
+
+The source is the integrator for ring 0 and the filterbank for ring 1. The
+exact value of each source field is in ``integrator.rst`` and
+``filterbank.rst``, and ``dma.rst`` gives the drop count rule.
+
+Ring 0 payload. Each beat carries four channels of ``kfs_dump_channel_t`` in
+memory order from the LSB, so the payload is 18 bytes per channel, channel 0
+first: XX, YY, Re XY and Im XY as 32-bit little-endian words, then the 16-bit
+flag count. Re XY and Im XY are two's complement. A record holds all N/2
+channels of one integration.
+
+Ring 1 payload. 128-bit beats, byte 0 in bits [7:0], concatenated. The packing
+of output channels and the padding of the last beat are in
+``filterbank.rst``.
+
+Reset
+-----
+
+The block has one reset domain. ``rst_n`` resets everything asynchronously,
+and the block uses its synchronized copy, which rises on the second clock edge
+after ``rst_n`` rises. With ``rst_n`` high from cycle R:
+
+* the internal reset is released in cycle R+2,
+* PREADY is low in every cycle before R+3, so an access started in cycle R or
+  later completes in cycle R+3 at the earliest, and a write in that access is
+  kept,
+* AWVALID and WVALID are low and ADC beats are ignored until the internal
+  reset is released.
+
+After reset the block is stopped, both rings are disabled, no commit is
+pending, the PPS checker is unlocked, and every register holds the value
+given above. A reset in mid-traffic ends the run at once. Frames in flight
+and records not yet published are abandoned (the host sees no partial record
+because head only moves past published records), table requests are dropped,
+and an APB access in progress is lost and must be repeated. RAM contents are
+never relied on after reset.
+
+Requests that meet
+------------------
+
+=========================================  =========================================================
+Case                                       Outcome
+=========================================  =========================================================
+Table access while the chain runs          decided by the unit (PFB refuses while running, the
+                                           filterbank while enabled, the histogram while a program
+                                           runs); a refusal gives PSLVERR and no change
+Shadow write while a commit is pending     refused with PSLVERR, shadow unchanged
+Shadow write during a run, none pending    accepted, reaches ``cfg`` at the next ARM or start
+ARM in the cycle the ingress decides A     late (the ingress decides A in a cycle where
+                                           ``ingress_ctrl_spectrum`` already exceeds A); an ARM
+                                           one cycle earlier is taken on spectrum A
+ARM while a commit is pending              refused with PSLVERR
+Host tail write against the DMA's head     independent registers; the DMA applies the new tail
+update                                     as ``dma.rst`` states, order is free
+STOP against an untaken commit             commit cancelled
+STOP against a taken commit                commit completes when A reaches the filterbank or the
+                                           chain is idle
+STOP in the cycle the commit is taken      take wins, commit completes
+STOP against an open record                the record is aborted and dropped whole by the DMA
+START while draining                       held (START_PENDING) until the chain is idle
+START while running                        refused with PSLVERR
+START_PPS and an accepted edge with the    edge skipped, the start waits for the next accepted edge
+chain busy
+W1C against an event on the same bit       event wins, the bit stays set
+STATS_CLEAR against an event               counter restarts at that cycle's increment
+Base or size write with the ring enabled   refused with PSLVERR
+=========================================  =========================================================

@@ -1,0 +1,1267 @@
+// Unit testbench for kfs_ctrl with stub units and an APB host.
+module tb_kfs_ctrl;
+  import kfs_pkg::*;
+
+  localparam int unsigned LOG2_POINTS = 10;
+  localparam int unsigned FRAME_CYCLES = 1 << (LOG2_POINTS - 3);
+  localparam int unsigned PIPE_LATENCY = 300;  // ingress to filterbank in the stub chain
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+
+  // REGISTER ADDRESSES
+  localparam logic [15:0] ID = 16'h0000;
+  localparam logic [15:0] BUILD = 16'h0004;
+  localparam logic [15:0] CONTROL = 16'h0008;
+  localparam logic [15:0] STATUS = 16'h000C;
+  localparam logic [15:0] COMMIT_LO = 16'h0010;
+  localparam logic [15:0] COMMIT_HI = 16'h0014;
+  localparam logic [15:0] CONFIG_COUNT = 16'h0018;
+  localparam logic [15:0] IRQ_STATUS = 16'h0020;
+  localparam logic [15:0] IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] FFT_OVERFLOW = 16'h0028;
+  localparam logic [15:0] FFT_SHIFT = 16'h0100;
+  localparam logic [15:0] STOKES_SHIFT = 16'h0104;
+  localparam logic [15:0] SK_M = 16'h0108;
+  localparam logic [15:0] SK_S2_SHIFT = 16'h010C;
+  localparam logic [15:0] SK_T_LO = 16'h0110;
+  localparam logic [15:0] SK_T_HI = 16'h0114;
+  localparam logic [15:0] INTEG_LENGTH = 16'h0118;
+  localparam logic [15:0] FB_CONTROL = 16'h011C;
+  localparam logic [15:0] FB_TIME_SUM = 16'h0120;
+  localparam logic [15:0] DIODE_CONTROL = 16'h0124;
+  localparam logic [15:0] DIODE_PERIOD = 16'h0128;
+  localparam logic [15:0] DIODE_ON = 16'h012C;
+  localparam logic [15:0] SOURCE_CONTROL = 16'h0130;
+  localparam logic [15:0] SOURCE_TONE_STEP = 16'h0134;
+  localparam logic [15:0] INGRESS_CONTROL = 16'h0200;
+  localparam logic [15:0] HISTOGRAM_CYCLES = 16'h0204;
+  localparam logic [15:0] HISTOGRAM_CONTROL = 16'h0208;
+  localparam logic [15:0] RING0 = 16'h0300;
+  localparam logic [15:0] RING1 = 16'h0340;
+  localparam logic [15:0] STAT = 16'h0400;
+  localparam logic [15:0] PPS_PERIOD = 16'h0500;
+  localparam logic [15:0] PPS_TOLERANCE = 16'h0504;
+  localparam logic [15:0] PPS_LATCH_SPECTRUM_LO = 16'h0508;
+  localparam logic [15:0] PPS_LATCH_SPECTRUM_HI = 16'h050C;
+  localparam logic [15:0] PPS_LATCH_OFFSET = 16'h0510;
+  localparam logic [15:0] PPS_LATCH_COUNT = 16'h0514;
+  localparam logic [15:0] PPS_COUNT = 16'h0518;
+  localparam logic [15:0] PFB_COEF_INDEX = 16'h0600;
+  localparam logic [15:0] PFB_COEF_DATA = 16'h0604;
+  localparam logic [15:0] FB_GAIN_INDEX = 16'h0608;
+  localparam logic [15:0] FB_GAIN_DATA = 16'h060C;
+  localparam logic [15:0] HISTOGRAM_INDEX = 16'h0610;
+  localparam logic [15:0] HISTOGRAM_DATA = 16'h0614;
+
+  localparam logic [31:0] CMD_START = 32'h1;
+  localparam logic [31:0] CMD_START_PPS = 32'h2;
+  localparam logic [31:0] CMD_STOP = 32'h4;
+  localparam logic [31:0] CMD_ARM = 32'h8;
+  localparam logic [31:0] CMD_STATS_CLEAR = 32'h100;
+
+  // Status and interrupt bits as the interface note gives them
+  localparam int S_RUN_ACTIVE = 0;
+  localparam int S_START_PENDING = 1;
+  localparam int S_PPS_START_ARMED = 2;
+  localparam int S_INGRESS_RUNNING = 3;
+  localparam int S_CHAIN_BUSY = 4;
+  localparam int S_COMMIT_PENDING = 5;
+  localparam int S_COMMIT_ARMED = 6;
+  localparam int S_COMMIT_TAKEN = 7;
+  localparam int S_LATE_ARM = 8;
+  localparam int S_PPS_LOCKED = 9;
+
+  localparam int I_RING0 = 0;
+  localparam int I_RING1 = 1;
+  localparam int I_COMMIT_DONE = 2;
+  localparam int I_LATE_ARM = 3;
+  localparam int I_PPS_MISSING = 4;
+  localparam int I_PPS_DOUBLED = 5;
+  localparam int I_PPS_ACCEPTED = 6;
+  localparam int I_AXI_ERROR = 7;
+  localparam int I_RECORD_DROPPED = 8;
+  localparam int I_FFT_OVERFLOW = 9;
+
+  localparam logic [31:0] FFT_SHIFT_RESET = 32'h0000_AAAA;
+
+  // CLOCK, RESET, CYCLE COUNT
+  logic clk = 1'b0;
+  logic rst_n;
+  logic rst_sync_n;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #1.3 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  kfs_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // DUT SIGNALS
+  logic                                          psel = 1'b0;
+  logic                                          penable = 1'b0;
+  logic                                          pwrite = 1'b0;
+  logic              [     APB_ADDR_W-1:0]       paddr = '0;
+  logic              [     APB_DATA_W-1:0]       pwdata = '0;
+  logic              [                3:0]       pstrb = 4'hF;
+  logic              [                2:0]       pprot = 3'd0;
+  logic              [     APB_DATA_W-1:0]       prdata;
+  logic                                          pready;
+  logic                                          pslverr;
+  logic                                          pps = 1'b0;
+  logic                                          irq;
+
+  kfs_cfg_t                                      cfg;
+  kfs_ingress_live_t                             live;
+  kfs_ring_cfg_t     [          RINGS-1:0]       ring;
+  logic                                          start;
+  logic                                          stop;
+  logic                                          armed;
+  logic              [     SPECTRUM_W-1:0]       armed_spectrum;
+  logic              [    PPS_COUNT_W-1:0]       time_pps_count;
+  logic              [SAMPLE_OFFSET_W-1:0]       time_sample_offset;
+  kfs_table_req_t                                table_req;
+
+  logic                                          ingress_running;
+  logic              [     SPECTRUM_W-1:0]       ingress_spectrum;
+  logic                                          commit_taken;
+  logic              [ CONFIG_COUNT_W-1:0]       ingress_config_count;
+  logic                                          spectrum_event;
+  logic                                          zero_filled_event = 1'b0;
+  logic              [                4:0]       overrange_event = '0;
+  logic                                          pattern_error_event = 1'b0;
+  kfs_table_rsp_t                                ingress_rsp;
+  kfs_table_rsp_t                                pfb_rsp;
+  kfs_table_rsp_t                                filterbank_rsp;
+  logic              [ FFT_STAGES_MAX-1:0]       fft_overflow = '0;
+  logic                                          saturation_event = 1'b0;
+  logic              [                4:0]       flagged_event = '0;
+  logic              [ CONFIG_COUNT_W-1:0]       filterbank_config_count;
+  logic              [          RINGS-1:0][31:0] dma_head;
+  logic              [          RINGS-1:0]       dma_irq = '0;
+  logic              [          RINGS-1:0]       published_event = '0;
+  logic              [          RINGS-1:0]       dropped_event = '0;
+  logic                                          axi_error_event = 1'b0;
+  logic                                          chain_busy;
+
+  assign dma_head[0] = 32'h0000_1230;
+  assign dma_head[1] = 32'h0000_4560;
+
+  kfs_ctrl #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) dut (
+      .clk                             (clk),
+      .rst_n                           (rst_sync_n),
+      .apb_psel                        (psel),
+      .apb_penable                     (penable),
+      .apb_pwrite                      (pwrite),
+      .apb_paddr                       (paddr),
+      .apb_pwdata                      (pwdata),
+      .apb_pstrb                       (pstrb),
+      .apb_pprot                       (pprot),
+      .apb_prdata                      (prdata),
+      .apb_pready                      (pready),
+      .apb_pslverr                     (pslverr),
+      .pps                             (pps),
+      .irq                             (irq),
+      .ctrl_units_cfg                  (cfg),
+      .ctrl_ingress_live               (live),
+      .ctrl_dma_ring                   (ring),
+      .ctrl_ingress_start              (start),
+      .ctrl_ingress_stop               (stop),
+      .ctrl_ingress_commit_armed       (armed),
+      .ctrl_ingress_commit_spectrum    (armed_spectrum),
+      .ctrl_ingress_pps_count          (time_pps_count),
+      .ctrl_ingress_sample_offset      (time_sample_offset),
+      .ctrl_units_table_req            (table_req),
+      .ingress_ctrl_running            (ingress_running),
+      .ingress_ctrl_spectrum           (ingress_spectrum),
+      .ingress_ctrl_commit_taken       (commit_taken),
+      .ingress_ctrl_config_count       (ingress_config_count),
+      .ingress_ctrl_spectrum_event     (spectrum_event),
+      .ingress_ctrl_zero_filled_event  (zero_filled_event),
+      .ingress_ctrl_overrange_event    (overrange_event),
+      .ingress_ctrl_pattern_error_event(pattern_error_event),
+      .ingress_ctrl_table_rsp          (ingress_rsp),
+      .pfb_ctrl_table_rsp              (pfb_rsp),
+      .filterbank_ctrl_table_rsp       (filterbank_rsp),
+      .fft_ctrl_overflow               (fft_overflow),
+      .stokes_ctrl_saturation_event    (saturation_event),
+      .sk_ctrl_flagged_event           (flagged_event),
+      .filterbank_ctrl_config_count    (filterbank_config_count),
+      .dma_ctrl_head                   (dma_head),
+      .dma_ctrl_irq                    (dma_irq),
+      .dma_ctrl_published_event        (published_event),
+      .dma_ctrl_dropped_event          (dropped_event),
+      .dma_ctrl_axi_error_event        (axi_error_event),
+      .chain_busy                      (chain_busy)
+  );
+
+  // CHECKS
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  task automatic check_equal(input logic [63:0] actual, input logic [63:0] expected,
+                             input string message);
+    if (actual !== expected) begin
+      errors++;
+      $display("ERROR cycle %0d: %s: got 0x%0h expected 0x%0h", cycle, message, actual, expected);
+    end
+  endtask
+
+  // STUB INGRESS
+  // Frames of FRAME_CYCLES cycles from the cycle after the start pulse. The
+  // commit decision for a frame is made on its first cycle, and the config
+  // count output follows one cycle after a take.
+  logic               stub_running = 1'b0;
+  int unsigned        stub_frame_cycle = 0;
+  longint             stub_spectrum = 0;
+  logic               stub_stop_pending = 1'b0;
+  logic        [15:0] stub_count = '0;
+  logic               frame_begin;
+
+  assign frame_begin = stub_running && (stub_frame_cycle == 0);
+  assign commit_taken = frame_begin && armed && (armed_spectrum == stub_spectrum[SPECTRUM_W-1:0]);
+  assign ingress_running = stub_running;
+  assign ingress_spectrum = stub_running ? SPECTRUM_W'(stub_spectrum + 1) : '0;
+  assign spectrum_event = frame_begin;
+
+  // Filterbank stub follows each frame's count PIPE_LATENCY cycles later
+  bit          fb_follow = 1'b1;
+  int          fb_due_cycle     [$];
+  logic [15:0] fb_due_count     [$];
+  logic [15:0] fb_count = '0;
+  int          drain_left = 0;
+
+  assign ingress_config_count    = stub_count;
+  assign filterbank_config_count = fb_count;
+  assign chain_busy              = stub_running || (fb_due_cycle.size() != 0) || (drain_left != 0);
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      stub_running      <= 1'b0;
+      stub_frame_cycle  <= 0;
+      stub_spectrum     <= 0;
+      stub_stop_pending <= 1'b0;
+      stub_count        <= '0;
+      fb_count          <= '0;
+      fb_due_cycle.delete();
+      fb_due_count.delete();
+      drain_left <= 0;
+    end else begin
+      if (drain_left != 0) drain_left <= drain_left - 1;
+      if (fb_due_cycle.size() != 0 && fb_due_cycle[0] <= cycle) begin
+        if (fb_follow) fb_count <= fb_due_count[0];
+        void'(fb_due_cycle.pop_front());
+        void'(fb_due_count.pop_front());
+      end
+      if (frame_begin) begin
+        fb_due_cycle.push_back(cycle + PIPE_LATENCY);
+        fb_due_count.push_back(commit_taken ? stub_count + 16'd1 : stub_count);
+      end
+      if (commit_taken) stub_count <= stub_count + 16'd1;
+      if (start) begin
+        stub_running      <= 1'b1;
+        stub_frame_cycle  <= 0;
+        stub_spectrum     <= 0;
+        stub_stop_pending <= 1'b0;
+        stub_count        <= stub_count + 16'd1;
+      end else if (stub_running) begin
+        if (stop) stub_stop_pending <= 1'b1;
+        if (stub_frame_cycle == FRAME_CYCLES - 1) begin
+          stub_frame_cycle <= 0;
+          if (stub_stop_pending || stop) begin
+            stub_running <= 1'b0;
+            drain_left   <= 20;
+          end else begin
+            stub_spectrum <= stub_spectrum + 1;
+          end
+        end else begin
+          stub_frame_cycle <= stub_frame_cycle + 1;
+        end
+      end
+    end
+  end
+
+  // STUB TABLE RESPONDERS
+  int          table_delay = 3;
+  bit   [ 2:0] table_refuse = '0;
+  logic [31:0] table_memory          [3][int];
+  int          table_wait = 0;
+  bit          table_answered = 1'b0;
+  int          table_requests = 0;
+
+  always @(posedge clk) begin
+    ingress_rsp    <= '0;
+    pfb_rsp        <= '0;
+    filterbank_rsp <= '0;
+    if (!table_req.valid) begin
+      table_wait     <= 0;
+      table_answered <= 1'b0;
+    end else if (!table_answered) begin
+      if (table_wait == 0) table_requests <= table_requests + 1;
+      if (table_wait == table_delay) begin
+        kfs_table_rsp_t answer;
+        int unit;
+        unit         = int'(table_req.table_id);
+        answer.done  = 1'b1;
+        answer.error = table_refuse[unit];
+        answer.rdata = 32'hDEAD_0000 | 32'(table_req.index);
+        if (!table_refuse[unit]) begin
+          if (table_req.write) begin
+            table_memory[unit][int'(table_req.index)] = table_req.wdata;
+          end else if (table_memory[unit].exists(int'(table_req.index))) begin
+            answer.rdata = table_memory[unit][int'(table_req.index)];
+          end
+        end
+        unique case (table_req.table_id)
+          TABLE_PFB_COEF: pfb_rsp <= answer;
+          TABLE_FB_GAIN: filterbank_rsp <= answer;
+          default: ingress_rsp <= answer;
+        endcase
+        table_answered <= 1'b1;
+      end
+      table_wait <= table_wait + 1;
+    end
+  end
+
+  // EVENT MONITOR
+  int start_cycles[$];
+  int stop_cycles[$];
+  int taken_cycles[$];
+  int histogram_start_cycles[$];
+  bit pready_in_reset = 1'b0;
+
+  always @(negedge clk) begin
+    if (start) start_cycles.push_back(cycle);
+    if (stop) stop_cycles.push_back(cycle);
+    if (commit_taken) taken_cycles.push_back(cycle);
+    if (live.histogram_start) histogram_start_cycles.push_back(cycle);
+    if (!rst_sync_n && pready) pready_in_reset = 1'b1;
+  end
+
+  // APB HOST
+  // Setup phase in the cycle after the call's first clock edge, access phase
+  // in the next one, then wait for PREADY.
+  int last_access_cycle;
+
+  task automatic apb_transfer(input bit write, input logic [15:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] read_data,
+                              output logic error);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= data;
+    pstrb   <= write ? strobe : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      @(posedge clk);
+    end
+    read_data         = prdata;
+    error             = pslverr;
+    last_access_cycle = cycle;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_register(input logic [15:0] address, input logic [31:0] data,
+                                input bit expect_error = 1'b0);
+    logic [31:0] unused;
+    logic        error;
+    apb_transfer(1'b1, address, data, 4'hF, unused, error);
+    @(negedge clk);
+    check(error == expect_error, $sformatf(
+          "write 0x%04h = 0x%08h PSLVERR %0b, expected %0b", address, data, error, expect_error));
+  endtask
+
+  task automatic read_register(input logic [15:0] address, output logic [31:0] data,
+                               input bit expect_error = 1'b0);
+    logic error;
+    apb_transfer(1'b0, address, 32'd0, 4'h0, data, error);
+    check(error == expect_error, $sformatf(
+          "read 0x%04h PSLVERR %0b, expected %0b", address, error, expect_error));
+  endtask
+
+  task automatic expect_register(input logic [15:0] address, input logic [31:0] expected,
+                                 input string name);
+    logic [31:0] data;
+    read_register(address, data);
+    check_equal(64'(data), 64'(expected), name);
+  endtask
+
+  task automatic expect_status_bit(input int bit_index, input bit value, input string name);
+    logic [31:0] data;
+    read_register(STATUS, data);
+    check(data[bit_index] == value, $sformatf(
+          "STATUS.%s is %0b, expected %0b (0x%08h)", name, data[bit_index], value, data));
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Returns when the given cycle has begun (after its clock edge)
+  task automatic wait_until_cycle(input int target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // Transfer whose access phase is exactly in cycle target
+  task automatic write_at_cycle(input int target, input logic [15:0] address,
+                                input logic [31:0] data, output logic error);
+    logic [31:0] unused;
+    wait_until_cycle(target - 2);
+    apb_transfer(1'b1, address, data, 4'hF, unused, error);
+    @(negedge clk);
+    check(last_access_cycle == target, $sformatf(
+          "access at cycle %0d, wanted %0d", last_access_cycle, target));
+  endtask
+
+
+  task automatic pps_pin_at(input int pin_cycle);
+    wait_until_cycle(pin_cycle - 1);
+    @(posedge clk);
+    pps <= 1'b1;
+    repeat (4) @(posedge clk);
+    pps <= 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    int guard = 0;
+    while (chain_busy && guard < 5000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(!chain_busy, "chain did not go idle");
+    wait_cycles(2);
+  endtask
+
+  task automatic stop_and_drain();
+    write_register(CONTROL, CMD_STOP);
+    wait_idle();
+  endtask
+
+  task automatic start_run(output int start_cycle);
+    int starts_before;
+    starts_before = start_cycles.size();
+    write_register(CONTROL, CMD_START);
+    wait_cycles(2);
+    check(start_cycles.size() == starts_before + 1, "no start pulse");
+    start_cycle = start_cycles[$];
+  endtask
+
+  function automatic int frame_begin_cycle(input int start_cycle, input int spectrum);
+    return start_cycle + 1 + spectrum * FRAME_CYCLES;
+  endfunction
+
+  // RESET VALUES AND ACCESS
+  task automatic test_reset_values();
+    logic [31:0] data;
+    $display("test: reset values");
+    expect_register(ID, 32'h4B46_0100, "ID");
+    expect_register(BUILD, LOG2_POINTS, "BUILD");
+    expect_register(CONTROL, 32'd0, "CONTROL");
+    expect_register(STATUS, 32'd0, "STATUS");
+    expect_register(COMMIT_LO, 32'd0, "COMMIT_LO");
+    expect_register(COMMIT_HI, 32'd0, "COMMIT_HI");
+    expect_register(CONFIG_COUNT, 32'd0, "CONFIG_COUNT");
+    expect_register(IRQ_STATUS, 32'd0, "IRQ_STATUS");
+    expect_register(IRQ_ENABLE, 32'd0, "IRQ_ENABLE");
+    expect_register(FFT_OVERFLOW, 32'd0, "FFT_OVERFLOW");
+    expect_register(FFT_SHIFT, FFT_SHIFT_RESET, "FFT_SHIFT");
+    expect_register(STOKES_SHIFT, 32'd17, "STOKES_SHIFT");
+    expect_register(SK_M, 32'd64, "SK_M");
+    expect_register(SK_S2_SHIFT, 32'd10, "SK_S2_SHIFT");
+    expect_register(SK_T_LO, 32'd0, "SK_T_LO");
+    expect_register(SK_T_HI, 32'hFFFF, "SK_T_HI");
+    expect_register(INTEG_LENGTH, 32'd1024, "INTEG_LENGTH");
+    expect_register(FB_CONTROL, 32'd0, "FB_CONTROL");
+    expect_register(FB_TIME_SUM, 32'd1, "FB_TIME_SUM");
+    expect_register(DIODE_CONTROL, 32'd0, "DIODE_CONTROL");
+    expect_register(DIODE_PERIOD, 32'd64, "DIODE_PERIOD");
+    expect_register(DIODE_ON, 32'd32, "DIODE_ON");
+    expect_register(SOURCE_CONTROL, 32'd0, "SOURCE_CONTROL");
+    expect_register(SOURCE_TONE_STEP, 32'd0, "SOURCE_TONE_STEP");
+    expect_register(INGRESS_CONTROL, 32'h7F00, "INGRESS_CONTROL");
+    expect_register(HISTOGRAM_CYCLES, 32'd65536, "HISTOGRAM_CYCLES");
+    expect_register(HISTOGRAM_CONTROL, 32'd0, "HISTOGRAM_CONTROL");
+    for (int r = 0; r < 2; r++) begin
+      logic [15:0] base;
+      base = r == 0 ? RING0 : RING1;
+      expect_register(base + 16'h00, 32'd0, "RING_CONTROL");
+      expect_register(base + 16'h04, 32'd0, "RING_BASE_LO");
+      expect_register(base + 16'h08, 32'd0, "RING_BASE_HI");
+      expect_register(base + 16'h0C, 32'd0, "RING_SIZE");
+      expect_register(base + 16'h10, 32'd0, "RING_TAIL");
+      expect_register(base + 16'h14, r == 0 ? 32'h1230 : 32'h4560, "RING_HEAD");
+      expect_register(base + 16'h18, 32'd1, "RING_IRQ_COUNT");
+      expect_register(base + 16'h1C, 32'd0, "RING_IRQ_TIMEOUT");
+    end
+    for (int i = 0; i < 14; i++)
+      expect_register(STAT + 16'(4 * i), 32'd0, $sformatf("STAT %0d", i));
+    expect_register(PPS_PERIOD, 32'd0, "PPS_PERIOD");
+    expect_register(PPS_TOLERANCE, 32'd0, "PPS_TOLERANCE");
+    expect_register(PPS_LATCH_SPECTRUM_LO, 32'd0, "PPS_LATCH_SPECTRUM_LO");
+    expect_register(PPS_LATCH_SPECTRUM_HI, 32'd0, "PPS_LATCH_SPECTRUM_HI");
+    expect_register(PPS_LATCH_OFFSET, 32'd0, "PPS_LATCH_OFFSET");
+    expect_register(PPS_LATCH_COUNT, 32'd0, "PPS_LATCH_COUNT");
+    expect_register(PPS_COUNT, 32'd0, "PPS_COUNT");
+    expect_register(PFB_COEF_INDEX, 32'd0, "PFB_COEF_INDEX");
+    expect_register(FB_GAIN_INDEX, 32'd0, "FB_GAIN_INDEX");
+    expect_register(HISTOGRAM_INDEX, 32'd0, "HISTOGRAM_INDEX");
+    check(!ring[0].enable && !ring[1].enable, "rings enabled after reset");
+    check(!armed && !start && !stop && !irq, "control outputs active after reset");
+    check(table_req.valid == 1'b0, "table request after reset");
+    read_register(16'h001C, data, 1'b1);
+  endtask
+
+  typedef struct {
+    logic [15:0] address;
+    logic [31:0] mask;
+  } rw_register_t;
+
+  task automatic test_read_write();
+    rw_register_t list[$];
+    logic [31:0] values[$];
+    $display("test: read/write access");
+    list = '{
+        '{COMMIT_LO, 32'hFFFF_FFFF},
+        '{COMMIT_HI, 32'h0000_FFFF},
+        '{IRQ_ENABLE, 32'h0000_03FF},
+        '{FFT_SHIFT, 32'h0001_FFFF},
+        '{STOKES_SHIFT, 32'h1F},
+        '{SK_M, 32'h1FF},
+        '{SK_S2_SHIFT, 32'h1F},
+        '{SK_T_LO, 32'hFFFF},
+        '{SK_T_HI, 32'hFFFF},
+        '{INTEG_LENGTH, 32'h1_FFFF},
+        '{FB_CONTROL, 32'h001F_0371},
+        '{FB_TIME_SUM, 32'h1FF},
+        '{DIODE_CONTROL, 32'hFF01},
+        '{DIODE_PERIOD, 32'hFFFF},
+        '{DIODE_ON, 32'hFFFF},
+        '{SOURCE_CONTROL, 32'h00FF_FF01},
+        '{SOURCE_TONE_STEP, 32'hFFFF_FFFF},
+        '{INGRESS_CONTROL, 32'hFF01},
+        '{HISTOGRAM_CYCLES, 32'hFFFF_FFFF},
+        '{PPS_TOLERANCE, 32'hFFFF},
+        '{PFB_COEF_INDEX, 32'h000F_FFFF},
+        '{FB_GAIN_INDEX, 32'h000F_FFFF},
+        '{HISTOGRAM_INDEX, 32'h000F_FFFF},
+        '{RING0 + 16'h04, 32'hFFFF_F000},
+        '{RING0 + 16'h08, 32'hFFFF_FFFF},
+        '{RING0 + 16'h0C, 32'hFFFF_F000},
+        '{RING0 + 16'h10, 32'hFFFF_FFFF},
+        '{RING0 + 16'h18, 32'hFFFF},
+        '{RING0 + 16'h1C, 32'hFFFF_FFFF},
+        '{RING1 + 16'h04, 32'hFFFF_F000},
+        '{RING1 + 16'h08, 32'hFFFF_FFFF},
+        '{RING1 + 16'h0C, 32'hFFFF_F000},
+        '{RING1 + 16'h10, 32'hFFFF_FFFF},
+        '{RING1 + 16'h18, 32'hFFFF},
+        '{RING1 + 16'h1C, 32'hFFFF_FFFF},
+        '{RING1 + 16'h00, 32'h1},
+        '{RING0 + 16'h00, 32'h1},
+        '{PPS_PERIOD, 32'hFFFF_FFFF}
+    };
+    foreach (list[i]) begin
+      logic [31:0] value;
+      value = $urandom();
+      values.push_back(value);
+      // Ring geometry is written before the enable bit of its ring
+      write_register(list[i].address, value | 32'h1);
+    end
+    foreach (list[i]) begin
+      expect_register(list[i].address, (values[i] | 32'h1) & list[i].mask, $sformatf(
+                      "RW 0x%04h", list[i].address));
+    end
+
+    // Ports follow the registers
+    begin
+      logic [31:0] v[$];
+      foreach (values[i]) v.push_back(values[i] | 32'h1);
+      check_equal(64'(cfg.fft_shift), {32'd0, v[3] & 32'h1FFFF},
+                  "cfg.fft_shift follows shadow while idle");
+      check_equal(64'(cfg.fb_shift), {32'd0, (v[10] >> 16) & 32'h1F}, "cfg.fb_shift");
+      check_equal(64'(cfg.source_noise_amplitude), {32'd0, (v[15] >> 16) & 32'hFF},
+                  "cfg.source_noise");
+      check_equal(64'(live.overrange_level), {32'd0, (v[17] >> 8) & 32'hFF},
+                  "live.overrange_level");
+      check_equal(64'(ring[0].base), {v[24], v[23] & 32'hFFFF_F000} >> 12, "ring0 base");
+      check_equal(64'(ring[1].size), {32'd0, (v[31] & 32'hFFFF_F000) >> 12}, "ring1 size");
+      check_equal(64'(ring[1].tail), {32'd0, v[32]}, "ring1 tail");
+    end
+    check(ring[0].enable && ring[1].enable, "ring enables");
+
+    // Geometry is locked while a ring is enabled, tail is not
+    write_register(RING0 + 16'h04, 32'h0000_5000, 1'b1);
+    write_register(RING1 + 16'h08, 32'h0000_0001, 1'b1);
+    write_register(RING1 + 16'h0C, 32'h0010_0000, 1'b1);
+    write_register(RING0 + 16'h10, 32'h0000_0040);
+    expect_register(RING0 + 16'h10, 32'h0000_0040, "tail while enabled");
+    expect_register(RING0 + 16'h04, (values[23] | 32'h1) & 32'hFFFF_F000, "base unchanged");
+    write_register(RING0 + 16'h00, 32'h0);
+    write_register(RING1 + 16'h00, 32'h0);
+    write_register(RING0 + 16'h04, 32'h0000_5000);
+    expect_register(RING0 + 16'h04, 32'h0000_5000, "base after disable");
+
+    // Write-only registers read as zero and pulse
+    write_register(HISTOGRAM_CONTROL, 32'h1);
+    wait_cycles(2);
+    check(histogram_start_cycles.size() == 1 && histogram_start_cycles[0] == last_access_cycle + 1,
+          $sformatf(
+          "histogram_start pulses %p, access %0d", histogram_start_cycles, last_access_cycle));
+    expect_register(HISTOGRAM_CONTROL, 32'd0, "HISTOGRAM_CONTROL reads zero");
+
+    // Restore reset values that later tests rely on
+    write_register(RING0 + 16'h00, 32'd0);
+    write_register(RING1 + 16'h00, 32'd0);
+    foreach (list[i]) write_register(list[i].address, reset_value(list[i].address));
+  endtask
+
+  function automatic logic [31:0] reset_value(input logic [15:0] address);
+    unique case (address)
+      FFT_SHIFT: return FFT_SHIFT_RESET;
+      STOKES_SHIFT: return 32'd17;
+      SK_M: return 32'd64;
+      SK_S2_SHIFT: return 32'd10;
+      SK_T_HI: return 32'hFFFF;
+      INTEG_LENGTH: return 32'd1024;
+      FB_TIME_SUM: return 32'd1;
+      DIODE_PERIOD: return 32'd64;
+      DIODE_ON: return 32'd32;
+      INGRESS_CONTROL: return 32'h7F00;
+      HISTOGRAM_CYCLES: return 32'd65536;
+      RING0 + 16'h18, RING1 + 16'h18: return 32'd1;
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  // PSLVERR CASES
+  task automatic test_errors();
+    logic [31:0] data;
+    logic        error;
+    $display("test: PSLVERR cases");
+    // Unmapped
+    read_register(16'h0002, data, 1'b1);
+    read_register(16'h001C, data, 1'b1);
+    read_register(16'h002C, data, 1'b1);
+    read_register(16'h0138, data, 1'b1);
+    read_register(16'h020C, data, 1'b1);
+    read_register(16'h0320, data, 1'b1);
+    read_register(16'h0380, data, 1'b1);
+    read_register(16'h0438, data, 1'b1);
+    read_register(16'h051C, data, 1'b1);
+    read_register(16'h0618, data, 1'b1);
+    read_register(16'h8000, data, 1'b1);
+    write_register(16'hFFFC, 32'h1, 1'b1);
+    // Read-only registers, value unchanged
+    write_register(ID, 32'h0, 1'b1);
+    write_register(BUILD, 32'h0, 1'b1);
+    write_register(STATUS, 32'hFFFF_FFFF, 1'b1);
+    write_register(CONFIG_COUNT, 32'h1, 1'b1);
+    write_register(RING0 + 16'h14, 32'h0, 1'b1);
+    write_register(STAT + 16'h00, 32'h5, 1'b1);
+    write_register(PPS_LATCH_SPECTRUM_LO, 32'h5, 1'b1);
+    write_register(PPS_LATCH_SPECTRUM_HI, 32'h5, 1'b1);
+    write_register(PPS_LATCH_OFFSET, 32'h5, 1'b1);
+    write_register(PPS_LATCH_COUNT, 32'h5, 1'b1);
+    write_register(PPS_COUNT, 32'h5, 1'b1);
+    expect_register(ID, 32'h4B46_0100, "ID after write");
+    expect_register(STAT + 16'h00, 32'h0, "STAT after write");
+    // Partial strobes refused, reads ignore PSTRB
+    apb_transfer(1'b1, SK_T_LO, 32'h1234, 4'h3, data, error);
+    check(error, "partial strobe write accepted");
+    expect_register(SK_T_LO, 32'h0, "SK_T_LO after refused partial write");
+    apb_transfer(1'b1, PFB_COEF_DATA, 32'h1234, 4'h1, data, error);
+    check(error, "partial strobe table write accepted");
+    // Control combinations
+    write_register(CONTROL, CMD_START | CMD_STOP, 1'b1);
+    write_register(CONTROL, CMD_ARM | CMD_START, 1'b1);
+    write_register(CONTROL, CMD_START_PPS, 1'b1);  // period is zero
+    check(start_cycles.size() == 0, "refused command started a run");
+    write_register(CONTROL, CMD_STOP);  // stop while stopped is fine
+    // Table refusal by each unit, index unchanged
+    table_refuse = 3'b111;
+    write_register(PFB_COEF_DATA, 32'h1, 1'b1);
+    read_register(FB_GAIN_DATA, data, 1'b1);
+    read_register(HISTOGRAM_DATA, data, 1'b1);
+    expect_register(PFB_COEF_INDEX, 32'd0, "index unchanged after refusal");
+    table_refuse = 3'b000;
+  endtask
+
+  // TABLE WINDOWS
+  task automatic test_tables();
+    logic [31:0] data;
+    int          first_requests;
+    $display("test: table windows");
+    table_delay = 5;
+    write_register(PFB_COEF_INDEX, 32'd100);
+    write_register(PFB_COEF_DATA, 32'h0001_1111);
+    write_register(PFB_COEF_DATA, 32'h0002_2222);
+    expect_register(PFB_COEF_INDEX, 32'd102, "index advanced twice");
+    check(table_memory[0][100] == 32'h0001_1111 && table_memory[0][101] == 32'h0002_2222,
+          "PFB writes reached unit");
+    write_register(PFB_COEF_INDEX, 32'd100);
+    expect_register(PFB_COEF_DATA, 32'h0001_1111, "PFB read back 100");
+    expect_register(PFB_COEF_DATA, 32'h0002_2222, "PFB read back 101");
+    write_register(FB_GAIN_INDEX, 32'd7);
+    write_register(FB_GAIN_DATA, 32'h00AB_CDEF);
+    write_register(FB_GAIN_INDEX, 32'd7);
+    expect_register(FB_GAIN_DATA, 32'h00AB_CDEF, "FB gain read back");
+    write_register(HISTOGRAM_INDEX, 32'd300);
+    expect_register(HISTOGRAM_DATA, 32'hDEAD_012C, "histogram read");
+    expect_register(HISTOGRAM_INDEX, 32'd301, "histogram index advanced");
+    check(table_memory[0].size() == 2 && table_memory[1].size() == 1,
+          "writes went to the addressed unit only");
+    // Wait states: with the unit answering after 5 cycles the access lasts 1 + 1 + 5 + 1 cycles
+    first_requests = table_requests;
+    write_register(FB_GAIN_INDEX, 32'd0);
+    table_delay = 0;
+    write_register(FB_GAIN_DATA, 32'h5);
+    check(table_requests == first_requests + 1, "one request per access");
+    table_delay = 3;
+    write_register(PFB_COEF_INDEX, 32'd0);
+    write_register(FB_GAIN_INDEX, 32'd0);
+    write_register(HISTOGRAM_INDEX, 32'd0);
+  endtask
+
+  // ARMED COMMIT WHILE RUNNING
+  task automatic test_commit();
+    int          start_cycle;
+    int          begin_cycle;
+    int          taken_count;
+    logic        error;
+    logic [31:0] data;
+    logic [15:0] count_before;
+    $display("test: armed commit");
+    write_register(SK_M, 32'd128);
+    start_run(start_cycle);
+    check(cfg.sk_m == 9'd128, "cfg loaded at start");
+    count_before = stub_count;
+
+    // Shadow writes during a run reach cfg only with a commit
+    write_register(STOKES_SHIFT, 32'd3);
+    wait_cycles(3);
+    check(cfg.stokes_shift == 5'd17, "cfg changed during a run without a commit");
+
+    // Late arm: the ingress has passed spectrum 1
+    wait_until_cycle(frame_begin_cycle(start_cycle, 3) + 5);
+    write_register(COMMIT_LO, 32'd1);
+    write_register(CONTROL, CMD_ARM);
+    check(!armed, "late arm armed");
+    read_register(STATUS, data);
+    check(data[S_LATE_ARM] && !data[S_COMMIT_PENDING], "late arm status");
+    read_register(IRQ_STATUS, data);
+    check(data[I_LATE_ARM], "late arm interrupt status");
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // Race: arm in the cycle before spectrum 6 begins is accepted
+    write_register(COMMIT_LO, 32'd6);
+    begin_cycle = frame_begin_cycle(start_cycle, 6);
+    taken_count = taken_cycles.size();
+    write_at_cycle(begin_cycle - 1, CONTROL, CMD_ARM, error);
+    check(!error, "arm refused");
+    check(cfg.stokes_shift == 5'd3, "cfg not loaded at arm");
+    wait_cycles(2);
+    check(taken_cycles.size() == taken_count + 1 && taken_cycles[$] == begin_cycle,
+          "commit not taken at spectrum 6");
+    read_register(STATUS, data);
+    check(
+        !data[S_LATE_ARM] && data[S_COMMIT_PENDING] && data[S_COMMIT_TAKEN] && !data[S_COMMIT_ARMED],
+        $sformatf("status after take 0x%08h", data));
+
+    // Shadows and a second arm are refused while pending
+    write_register(SK_T_HI, 32'h1234, 1'b1);
+    expect_register(SK_T_HI, 32'hFFFF, "shadow unchanged while pending");
+    write_register(CONTROL, CMD_ARM, 1'b1);
+    write_register(COMMIT_LO, 32'd50);  // not a shadow, allowed
+
+    // Completion when the filterbank loads the new count
+    wait_until_cycle(begin_cycle + PIPE_LATENCY + 3);
+    check(filterbank_config_count == count_before + 16'd1, "stub filterbank count");
+    read_register(STATUS, data);
+    check(!data[S_COMMIT_PENDING] && !data[S_COMMIT_TAKEN],
+          "commit still pending after completion");
+    read_register(IRQ_STATUS, data);
+    check(data[I_COMMIT_DONE], "commit done interrupt status");
+    write_register(SK_T_HI, 32'h1234);
+    expect_register(SK_T_HI, 32'h1234, "shadow writable after completion");
+
+    // Race: arm in the cycle spectrum 56 begins is late for spectrum 56
+    write_register(COMMIT_LO, 32'd56);
+    begin_cycle = frame_begin_cycle(start_cycle, 56);
+    write_at_cycle(begin_cycle, CONTROL, CMD_ARM, error);
+    check(!error && !armed, "same-cycle arm was not refused");
+    expect_status_bit(S_LATE_ARM, 1'b1, "LATE_ARM");
+
+    stop_and_drain();
+    write_register(SK_T_HI, 32'hFFFF);
+    write_register(STOKES_SHIFT, 32'd17);
+    write_register(SK_M, 32'd64);
+    write_register(IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // STOP AGAINST A PENDING COMMIT
+  task automatic test_stop_commit();
+    int          start_cycle;
+    int          begin_cycle;
+    int          taken_count;
+    logic        error;
+    logic [31:0] data;
+    $display("test: stop against a pending commit");
+
+    // Stop before the take cancels
+    start_run(start_cycle);
+    write_register(COMMIT_LO, 32'd5);
+    write_register(COMMIT_HI, 32'd0);
+    write_register(CONTROL, CMD_ARM);
+    check(armed && armed_spectrum == 48'd5, "arm at 5");
+    taken_count = taken_cycles.size();
+    write_register(CONTROL, CMD_STOP);
+    check(!armed, "armed after stop");
+    expect_status_bit(S_COMMIT_PENDING, 1'b0, "COMMIT_PENDING");
+    write_register(SK_M, 32'd32);
+    wait_idle();
+    check(taken_cycles.size() == taken_count, "cancelled commit was taken");
+    read_register(IRQ_STATUS, data);
+    check(!data[I_COMMIT_DONE], "cancelled commit raised done");
+
+    // Stop in the cycle of the take: the take wins
+    start_run(start_cycle);
+    write_register(COMMIT_LO, 32'd3);
+    write_register(CONTROL, CMD_ARM);
+    begin_cycle = frame_begin_cycle(start_cycle, 3);
+    fb_follow   = 1'b1;
+    write_at_cycle(begin_cycle, CONTROL, CMD_STOP, error);
+    check(taken_cycles[$] == begin_cycle, "take in the stop cycle");
+    expect_status_bit(S_COMMIT_PENDING, 1'b1, "COMMIT_PENDING after take and stop");
+    write_register(SK_M, 32'd16, 1'b1);
+    wait_until_cycle(begin_cycle + PIPE_LATENCY + 3);
+    expect_status_bit(S_COMMIT_PENDING, 1'b0,
+                      "COMMIT_PENDING after spectrum reached the filterbank");
+    read_register(IRQ_STATUS, data);
+    check(data[I_COMMIT_DONE], "done after stop");
+    wait_idle();
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // Taken, then the run ends before the spectrum reaches the filterbank
+    fb_follow = 1'b0;
+    start_run(start_cycle);
+    write_register(COMMIT_LO, 32'd2);
+    write_register(CONTROL, CMD_ARM);
+    wait_until_cycle(frame_begin_cycle(start_cycle, 2) + 2);
+    write_register(CONTROL, CMD_STOP);
+    expect_status_bit(S_COMMIT_PENDING, 1'b1, "COMMIT_PENDING while draining");
+    wait_idle();
+    expect_status_bit(S_COMMIT_PENDING, 1'b0, "COMMIT_PENDING once idle");
+    read_register(IRQ_STATUS, data);
+    check(data[I_COMMIT_DONE], "done when idle");
+    write_register(IRQ_STATUS, 32'h3FF);
+    fb_follow = 1'b1;
+    write_register(SK_M, 32'd64);
+  endtask
+
+  // ARM WHILE STOPPED, THEN START
+  task automatic test_arm_stopped();
+    int          start_cycle;
+    logic [31:0] data;
+    $display("test: arm at spectrum 0 while stopped");
+    write_register(COMMIT_LO, 32'd0);
+    write_register(COMMIT_HI, 32'd0);
+    write_register(INTEG_LENGTH, 32'd2048);
+    write_register(CONTROL, CMD_ARM);
+    read_register(STATUS, data);
+    check(data[S_COMMIT_PENDING] && data[S_COMMIT_ARMED] && !data[S_LATE_ARM],
+          "armed while stopped");
+    check(cfg.integ_length == 17'd2048, "cfg at arm");
+    write_register(INTEG_LENGTH, 32'd64, 1'b1);
+    start_run(start_cycle);
+    wait_cycles(2);
+    check(taken_cycles[$] == start_cycle + 1, "commit taken on spectrum 0");
+    wait_until_cycle(start_cycle + 1 + PIPE_LATENCY + 3);
+    expect_status_bit(S_COMMIT_PENDING, 1'b0, "COMMIT_PENDING");
+    write_register(INTEG_LENGTH, 32'd1024);
+    stop_and_drain();
+    write_register(IRQ_STATUS, 32'h3FF);
+  endtask
+
+  // START WHILE DRAINING
+  task automatic test_start_pending();
+    int start_cycle;
+    int starts_before;
+    $display("test: start while draining");
+    start_run(start_cycle);
+    wait_cycles(10);
+    write_register(CONTROL, CMD_START, 1'b1);
+    write_register(CONTROL, CMD_STOP);
+    starts_before = start_cycles.size();
+    write_register(CONTROL, CMD_START);
+    expect_status_bit(S_START_PENDING, 1'b1, "START_PENDING");
+    while (chain_busy || ingress_running) @(negedge clk);
+    // First idle cycle is the current one, the pulse follows in the next
+    begin
+      int idle_cycle;
+      idle_cycle = cycle;
+      wait_cycles(3);
+      check(start_cycles.size() == starts_before + 1 && start_cycles[$] == idle_cycle + 1,
+            $sformatf("pending start at %0d, first idle cycle %0d", start_cycles[$], idle_cycle));
+    end
+    stop_and_drain();
+  endtask
+
+  // PPS
+  localparam int PERIOD = 400;
+  localparam int TOLERANCE = 3;
+
+  task automatic test_pps();
+    int          e;
+    int          start_before;
+    logic [31:0] data;
+    $display("test: PPS checker, start on PPS, missing and doubled");
+    write_register(PPS_TOLERANCE, TOLERANCE);
+    write_register(PPS_PERIOD, PERIOD);
+    write_register(CONTROL, CMD_START_PPS);
+    expect_status_bit(S_PPS_START_ARMED, 1'b1, "PPS_START_ARMED");
+    start_before = start_cycles.size();
+
+    // Reference edge, then two good edges; the second is the first accepted
+    e = cycle + 20;
+    pps_pin_at(e);
+    pps_pin_at(e + PERIOD);
+    wait_cycles(3);
+    check(start_cycles.size() == start_before, "start on an edge starts_before lock");
+    expect_status_bit(S_PPS_LOCKED, 1'b0, "PPS_LOCKED");
+    expect_register(PPS_COUNT, 32'd0, "no second starts_before lock");
+    e = e + 2 * PERIOD + 1;  // within tolerance
+    pps_pin_at(e);
+    wait_cycles(2);
+    check(start_cycles.size() == start_before + 1 && start_cycles[$] == e + 1, $sformatf(
+          "PPS start at %0d, pin at %0d", start_cycles[$], e));
+    read_register(STATUS, data);
+    check(data[S_PPS_LOCKED] && data[S_RUN_ACTIVE] && !data[S_PPS_START_ARMED],
+          "status after PPS start");
+    expect_register(PPS_COUNT, 32'd1, "PPS_COUNT after first accepted edge");
+    expect_register(PPS_LATCH_SPECTRUM_LO, 32'd0, "latched spectrum at start");
+    expect_register(PPS_LATCH_SPECTRUM_HI, 32'h8000_0000, "latched spectrum valid");
+    expect_register(PPS_LATCH_OFFSET, 32'd0, "latched offset at start");
+    expect_register(PPS_LATCH_COUNT, 32'd1, "latched PPS count");
+
+    // Next edge on time: latch the running position
+    e = e + PERIOD;
+    fork
+      pps_pin_at(e);
+      begin
+        wait_until_cycle(e + 1);
+        check(time_pps_count == 32'd2 && time_sample_offset == 32'd0, "time at accepted edge");
+        @(negedge clk);
+        check(time_pps_count == 32'd2 && time_sample_offset == 32'd8, "time after accepted edge");
+      end
+    join
+    expect_register(PPS_LATCH_SPECTRUM_LO, 32'(PERIOD / FRAME_CYCLES), "latched spectrum");
+    expect_register(PPS_LATCH_OFFSET, 32'((PERIOD % FRAME_CYCLES) * 8), "latched offset");
+    expect_register(PPS_LATCH_COUNT, 32'd2, "latched PPS count");
+
+    // Missing edge: flagged at expected + tolerance, then the time base flywheels
+    write_register(IRQ_ENABLE, 32'h1 << I_PPS_MISSING);
+    write_register(IRQ_STATUS, 32'h3FF);
+    e = e + PERIOD;  // no pin
+    wait_until_cycle(e + 1 + TOLERANCE);
+    check(!irq, "irq starts_before the missing decision");
+    @(negedge clk);
+    check(irq, "irq after missing PPS");
+    expect_register(STAT + 16'h24, 32'd1, "PPS missing counter");
+    expect_register(PPS_COUNT, 32'd3, "flywheel second");
+    // The next edge on the flywheel's time is accepted
+    e = e + PERIOD + 2;
+    pps_pin_at(e);
+    wait_cycles(2);
+    read_register(IRQ_STATUS, data);
+    check(data[I_PPS_ACCEPTED] && data[I_PPS_MISSING], "edge after missing accepted");
+    expect_register(PPS_COUNT, 32'd4, "PPS_COUNT after recovery");
+    expect_register(STAT + 16'h24, 32'd1, "PPS missing counter after recovery");
+
+    // Doubled edge ignored
+    write_register(IRQ_STATUS, 32'h3FF);
+    pps_pin_at(e + PERIOD / 2);
+    wait_cycles(2);
+    read_register(IRQ_STATUS, data);
+    check(data[I_PPS_DOUBLED] && !data[I_PPS_ACCEPTED], "doubled edge flagged, not accepted");
+    expect_register(STAT + 16'h28, 32'd1, "PPS doubled counter");
+    expect_register(PPS_COUNT, 32'd4, "PPS_COUNT unchanged by doubled edge");
+    e = e + PERIOD - 3;
+    fork
+      pps_pin_at(e);
+      begin
+        wait_until_cycle(e);
+        check(time_sample_offset == 32'((PERIOD - 4) * 8), "time base ignored the doubled edge");
+      end
+    join
+    wait_cycles(2);
+    expect_register(PPS_COUNT, 32'd5, "edge after doubled accepted");
+    write_register(IRQ_ENABLE, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+    stop_and_drain();
+
+    // Period 0 disables the checker
+    write_register(PPS_PERIOD, 32'd0);
+    expect_status_bit(S_PPS_LOCKED, 1'b0, "PPS_LOCKED with period 0");
+    write_register(CONTROL, CMD_START_PPS, 1'b1);
+  endtask
+
+  // W1C, INTERRUPT, COUNTERS
+  task automatic test_w1c_irq_stats();
+    logic [31:0] data;
+    logic        error;
+    $display("test: W1C, interrupt, statistics");
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    for (int i = 0; i < 14; i++) expect_register(STAT + 16'(4 * i), 32'd0, "cleared");
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(FFT_OVERFLOW, 32'h1_FFFF);
+
+    @(posedge clk) dma_irq[1] <= 1'b1;
+    @(posedge clk) dma_irq[1] <= 1'b0;
+    @(posedge clk) axi_error_event <= 1'b1;
+    @(posedge clk) axi_error_event <= 1'b0;
+    @(posedge clk) dropped_event[0] <= 1'b1;
+    @(posedge clk) dropped_event[0] <= 1'b0;
+    @(posedge clk) fft_overflow <= 17'h0_0005;
+    @(posedge clk) fft_overflow <= 17'h1_0000;
+    @(posedge clk) fft_overflow <= '0;
+    wait_cycles(1);
+    check(!irq, "irq while disabled");
+    expect_register(IRQ_STATUS,
+                    (32'h1 << I_RING1) | (32'h1 << I_AXI_ERROR) | (32'h1 << I_RECORD_DROPPED)
+                    | (32'h1 << I_FFT_OVERFLOW),
+                    "IRQ_STATUS");
+    expect_register(FFT_OVERFLOW, 32'h1_0005, "FFT_OVERFLOW sticky");
+    write_register(IRQ_ENABLE, 32'h1 << I_AXI_ERROR);
+    check(irq, "irq with enable");
+    write_register(IRQ_STATUS, 32'h1 << I_AXI_ERROR);
+    check(!irq, "irq after W1C");
+    expect_register(IRQ_STATUS,
+                    (32'h1 << I_RING1) | (32'h1 << I_RECORD_DROPPED) | (32'h1 << I_FFT_OVERFLOW),
+                    "W1C clears only written ones");
+    write_register(FFT_OVERFLOW, 32'h0_0004);
+    expect_register(FFT_OVERFLOW, 32'h1_0001, "FFT_OVERFLOW W1C");
+
+    // Event in the access cycle of the clear wins
+    fork
+      begin
+        logic [31:0] unused;
+        apb_transfer(1'b1, IRQ_STATUS, 32'h1 << I_RING0, 4'hF, unused, error);
+      end
+      begin
+        wait_cycles(2);
+        dma_irq[0] <= 1'b1;
+        @(posedge clk) dma_irq[0] <= 1'b0;
+      end
+    join
+    read_register(IRQ_STATUS, data);
+    check(data[I_RING0], "event lost to a W1C in the same cycle");
+    fork
+      begin
+        logic [31:0] unused;
+        apb_transfer(1'b1, FFT_OVERFLOW, 32'h1_FFFF, 4'hF, unused, error);
+      end
+      begin
+        wait_cycles(2);
+        fft_overflow <= 17'h0_0100;
+        @(posedge clk) fft_overflow <= '0;
+      end
+    join
+    expect_register(FFT_OVERFLOW, 32'h0_0100, "overflow event against W1C");
+    write_register(IRQ_ENABLE, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // Counters: 1 fft overflow cycle with the sticky test above is 2
+    @(posedge clk) zero_filled_event <= 1'b1;
+    @(posedge clk) zero_filled_event <= 1'b0;
+    @(posedge clk) zero_filled_event <= 1'b1;
+    @(posedge clk) zero_filled_event <= 1'b0;
+    @(posedge clk) overrange_event <= 5'd16;
+    @(posedge clk) overrange_event <= 5'd3;
+    @(posedge clk) overrange_event <= 5'd0;
+    @(posedge clk) pattern_error_event <= 1'b1;
+    @(posedge clk) pattern_error_event <= 1'b0;
+    @(posedge clk) saturation_event <= 1'b1;
+    @(posedge clk) saturation_event <= 1'b0;
+    @(posedge clk) flagged_event <= 5'd7;
+    @(posedge clk) flagged_event <= 5'd0;
+    @(posedge clk) published_event <= 2'b11;
+    @(posedge clk) published_event <= 2'b10;
+    @(posedge clk) published_event <= 2'b00;
+    @(posedge clk) dropped_event[1] <= 1'b1;
+    @(posedge clk) dropped_event[1] <= 1'b0;
+    wait_cycles(1);
+    expect_register(STAT + 16'h04, 32'd1, "published 0");
+    expect_register(STAT + 16'h08, 32'd2, "published 1");
+    expect_register(STAT + 16'h0C, 32'd1, "dropped 0");
+    expect_register(STAT + 16'h10, 32'd1, "dropped 1");
+    expect_register(STAT + 16'h14, 32'd1, "axi errors");
+    expect_register(STAT + 16'h18, 32'd2, "zero filled");
+    expect_register(STAT + 16'h1C, 32'd19, "overrange");
+    expect_register(STAT + 16'h20, 32'd1, "pattern errors");
+    expect_register(STAT + 16'h2C, 32'd3, "fft overflow cycles");
+    expect_register(STAT + 16'h30, 32'd1, "saturation spectra");
+    expect_register(STAT + 16'h34, 32'd7, "flagged");
+
+    // Clear against an event in the same cycle keeps the event
+    fork
+      begin
+        logic [31:0] unused;
+        apb_transfer(1'b1, CONTROL, CMD_STATS_CLEAR, 4'hF, unused, error);
+      end
+      begin
+        wait_cycles(2);
+        overrange_event <= 5'd4;
+        @(posedge clk) overrange_event <= 5'd0;
+      end
+    join
+    expect_register(STAT + 16'h1C, 32'd4, "clear against event");
+    expect_register(STAT + 16'h04, 32'd0, "published 0 cleared");
+
+    // Saturation at the top
+    dut.u_stats.count[13] = 32'hFFFF_FFF0;
+    @(posedge clk) flagged_event <= 5'd31;
+    @(posedge clk) flagged_event <= 5'd0;
+    wait_cycles(1);
+    expect_register(STAT + 16'h34, 32'hFFFF_FFFF, "saturating counter");
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset_mid_traffic(input bit access_after_internal);
+    int          start_cycle;
+    int          rise_cycle;
+    logic [31:0] data;
+    logic        error;
+    $display("test: reset in mid-traffic, access %s",
+             access_after_internal ? "after internal release" : "after rst_n rises");
+    write_register(SK_M, 32'd256);
+    write_register(RING1 + 16'h00, 32'h1);
+    start_run(start_cycle);
+    write_register(COMMIT_LO, 32'd40);
+    write_register(CONTROL, CMD_ARM);
+    wait_cycles(17);
+    // Reset in the middle of a table access
+    table_delay = 50;
+    fork
+      begin
+        logic [31:0] unused;
+        apb_transfer(1'b1, PFB_COEF_DATA, 32'h77, 4'hF, unused, error);
+      end
+      begin
+        wait_cycles(6);
+        rst_n <= 1'b0;
+      end
+    join_any
+    disable fork;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    table_delay = 3;
+    wait_cycles(4);
+    check(!pready, "PREADY during reset");
+    // rst_n high from cycle rise_cycle, transfer set up then or one cycle later
+    @(negedge clk);
+    rise_cycle = cycle + 1;
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      begin
+        if (access_after_internal) wait_cycles(1);
+        apb_transfer(1'b1, SK_T_LO, 32'h0000_4321, 4'hF, data, error);
+      end
+    join
+    check(!error, "first access after reset failed");
+    // Internal reset releases in cycle rise_cycle + 2, PREADY can rise one cycle later
+    check_equal(64'(last_access_cycle), 64'(rise_cycle + 3),
+                "completion cycle of the first access");
+    check(!pready_in_reset, "PREADY high while the internal reset was asserted");
+    expect_register(SK_T_LO, 32'h4321, "first write after reset kept");
+    expect_register(SK_M, 32'd64, "SK_M back to default");
+    expect_register(RING1 + 16'h00, 32'd0, "ring disabled by reset");
+    expect_register(STATUS, 32'd0, "stopped after reset");
+    check(!armed, "commit armed after reset");
+    write_register(SK_T_LO, 32'd0);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    // A falling edge is needed for the asynchronous resets to act
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    start_cycles.delete();
+    stop_cycles.delete();
+    taken_cycles.delete();
+    histogram_start_cycles.delete();
+
+    test_reset_values();
+    test_read_write();
+    test_errors();
+    test_tables();
+    test_commit();
+    test_stop_commit();
+    test_arm_stopped();
+    test_start_pending();
+    test_pps();
+    test_w1c_irq_stats();
+    test_reset_mid_traffic(1'b0);
+    test_reset_mid_traffic(1'b1);
+
+    if (errors == 0) begin
+      $display("PASS tb_kfs_ctrl");
+      $finish;
+    end else begin
+      $display("FAIL tb_kfs_ctrl: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    wait (cycle == WATCHDOG_CYCLES);
+    $display("FAIL tb_kfs_ctrl: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+endmodule
+
+bind kfs_ctrl kfs_ctrl_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .apb_psel      (apb_psel),
+    .apb_penable   (apb_penable),
+    .apb_pwrite    (apb_pwrite),
+    .apb_paddr     (apb_paddr),
+    .apb_pwdata    (apb_pwdata),
+    .apb_pready    (apb_pready),
+    .apb_pslverr   (apb_pslverr),
+    .commit_armed  (commit_armed),
+    .commit_pending(commit_pending),
+    .commit_taken  (commit_taken),
+    .arm_accept    (u_run.arm_accept),
+    .run_active    (run_active),
+    .shadow        (shadow_q),
+    .cfg           (ctrl_units_cfg),
+    .start         (ctrl_ingress_start),
+    .stop          (ctrl_ingress_stop),
+    .table_req     (ctrl_units_table_req),
+    .table_answer  (u_table.response.done)
+);

@@ -1,0 +1,793 @@
+// Control unit with the APB register map, run control, counters and interrupt.
+module kfs_ctrl
+  import kfs_pkg::*;
+#(
+    parameter int unsigned LOG2_POINTS = LOG2_POINTS_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    input  logic pps,
+    output logic irq,
+
+    // To the units
+    output kfs_cfg_t                                ctrl_units_cfg,
+    output kfs_ingress_live_t                       ctrl_ingress_live,
+    output kfs_ring_cfg_t     [          RINGS-1:0] ctrl_dma_ring,
+    output logic                                    ctrl_ingress_start,
+    output logic                                    ctrl_ingress_stop,
+    output logic                                    ctrl_ingress_commit_armed,
+    output logic              [     SPECTRUM_W-1:0] ctrl_ingress_commit_spectrum,
+    output logic              [    PPS_COUNT_W-1:0] ctrl_ingress_pps_count,
+    output logic              [SAMPLE_OFFSET_W-1:0] ctrl_ingress_sample_offset,
+    output kfs_table_req_t                          ctrl_units_table_req,
+
+    // From the units
+    input logic                                      ingress_ctrl_running,
+    input logic           [    SPECTRUM_W-1:0]       ingress_ctrl_spectrum,
+    input logic                                      ingress_ctrl_commit_taken,
+    input logic           [CONFIG_COUNT_W-1:0]       ingress_ctrl_config_count,
+    input logic                                      ingress_ctrl_spectrum_event,
+    input logic                                      ingress_ctrl_zero_filled_event,
+    input logic           [               4:0]       ingress_ctrl_overrange_event,
+    input logic                                      ingress_ctrl_pattern_error_event,
+    input kfs_table_rsp_t                            ingress_ctrl_table_rsp,
+    input kfs_table_rsp_t                            pfb_ctrl_table_rsp,
+    input kfs_table_rsp_t                            filterbank_ctrl_table_rsp,
+    input logic           [FFT_STAGES_MAX-1:0]       fft_ctrl_overflow,
+    input logic                                      stokes_ctrl_saturation_event,
+    input logic           [               4:0]       sk_ctrl_flagged_event,
+    input logic           [CONFIG_COUNT_W-1:0]       filterbank_ctrl_config_count,
+    input logic           [         RINGS-1:0][31:0] dma_ctrl_head,
+    input logic           [         RINGS-1:0]       dma_ctrl_irq,
+    input logic           [         RINGS-1:0]       dma_ctrl_published_event,
+    input logic           [         RINGS-1:0]       dma_ctrl_dropped_event,
+    input logic                                      dma_ctrl_axi_error_event,
+    input logic                                      chain_busy
+);
+
+  // ADDRESS MAP
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONTROL = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_LO = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_HI = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG_COUNT = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FFT_OVERFLOW = 16'h0028;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_FFT_SHIFT = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STOKES_SHIFT = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SK_M = 16'h0108;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SK_S2_SHIFT = 16'h010C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SK_T_LO = 16'h0110;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SK_T_HI = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INTEG_LENGTH = 16'h0118;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FB_CONTROL = 16'h011C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FB_TIME_SUM = 16'h0120;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DIODE_CONTROL = 16'h0124;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DIODE_PERIOD = 16'h0128;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DIODE_ON = 16'h012C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_CONTROL = 16'h0130;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_TONE_STEP = 16'h0134;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_INGRESS_CONTROL = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HISTOGRAM_CYCLES = 16'h0204;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HISTOGRAM_CONTROL = 16'h0208;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE = 16'h0300;  // ring r at + 0x40 r
+  localparam logic [3:0] RING_CONTROL = 4'h0;
+  localparam logic [3:0] RING_BASE_LO = 4'h1;
+  localparam logic [3:0] RING_BASE_HI = 4'h2;
+  localparam logic [3:0] RING_SIZE = 4'h3;
+  localparam logic [3:0] RING_TAIL = 4'h4;
+  localparam logic [3:0] RING_HEAD = 4'h5;
+  localparam logic [3:0] RING_IRQ_COUNT = 4'h6;
+  localparam logic [3:0] RING_IRQ_TIMEOUT = 4'h7;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_STAT_BASE = 16'h0400;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_PERIOD = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_TOLERANCE = 16'h0504;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_LATCH_SPECTRUM_LO = 16'h0508;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_LATCH_SPECTRUM_HI = 16'h050C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_LATCH_OFFSET = 16'h0510;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_LATCH_COUNT = 16'h0514;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PPS_COUNT = 16'h0518;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_TABLE_BASE = 16'h0600;  // index, data per window
+
+  // IDENTIFICATION AND DEFAULTS
+  localparam logic [31:0] ID_VALUE = 32'h4B46_0100;
+  localparam int unsigned STAT_COUNTERS = 14;
+  localparam int unsigned IRQ_W = 10;
+
+  localparam int unsigned IRQ_RING0 = 0;
+  localparam int unsigned IRQ_RING1 = 1;
+  localparam int unsigned IRQ_COMMIT_DONE = 2;
+  localparam int unsigned IRQ_LATE_ARM = 3;
+  localparam int unsigned IRQ_PPS_MISSING = 4;
+  localparam int unsigned IRQ_PPS_DOUBLED = 5;
+  localparam int unsigned IRQ_PPS_ACCEPTED = 6;
+  localparam int unsigned IRQ_AXI_ERROR = 7;
+  localparam int unsigned IRQ_RECORD_DROPPED = 8;
+  localparam int unsigned IRQ_FFT_OVERFLOW = 9;
+
+  localparam int unsigned COMMAND_START = 0;
+  localparam int unsigned COMMAND_START_PPS = 1;
+  localparam int unsigned COMMAND_STOP = 2;
+  localparam int unsigned COMMAND_ARM = 3;
+  localparam int unsigned COMMAND_STATS_CLEAR = 8;
+
+  localparam logic [FFT_STAGES_MAX-1:0] FFT_SHIFT_DEFAULT = 17'h0AAAA;
+
+  localparam kfs_cfg_t CFG_DEFAULT = '{
+      fft_shift: FFT_SHIFT_DEFAULT,
+      stokes_shift: 5'd17,
+      sk_m: 9'd64,
+      sk_s2_shift: 5'd10,
+      sk_t_lo: 16'h0000,
+      sk_t_hi: 16'hFFFF,
+      integ_length: 17'd1024,
+      fb_enable: 1'b0,
+      fb_channel_log2: 3'd0,
+      fb_time_sum: 9'd1,
+      fb_bits: 2'd0,
+      fb_shift: 5'd0,
+      diode_enable: 1'b0,
+      diode_period: 16'd64,
+      diode_on: 16'd32,
+      diode_settle: 8'd0,
+      source_enable: 1'b0,
+      source_tone_step: 32'd0,
+      source_tone_amplitude: 8'd0,
+      source_noise_amplitude: 8'd0
+  };
+
+  localparam kfs_ring_cfg_t RING_DEFAULT = '{
+      enable: 1'b0,
+      base: '0,
+      size: '0,
+      tail: 32'd0,
+      irq_count: 16'd1,
+      irq_timeout: 32'd0
+  };
+
+  // APB ACCESS
+  logic alive_q;  // low through reset, so PREADY stays low until the internal reset releases
+  logic access;
+  logic strobe_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign access       = apb_psel & apb_penable;
+  assign strobe_error = apb_pwrite & (apb_pstrb != 4'hF);
+
+  // REGISTER STATE
+  kfs_cfg_t                                                  shadow_q;
+  kfs_cfg_t                                                  shadow_d;
+  kfs_ingress_live_t                                         live_q;
+  kfs_ring_cfg_t     [         RINGS-1:0]                    ring_q;
+  logic              [              31:0]                    commit_low_q;
+  logic              [   SPECTRUM_W-33:0]                    commit_high_q;
+  logic              [    SPECTRUM_W-1:0]                    commit_spectrum;
+  logic              [         IRQ_W-1:0]                    irq_status_q;
+  logic              [         IRQ_W-1:0]                    irq_enable_q;
+  logic              [FFT_STAGES_MAX-1:0]                    fft_overflow_q;
+  logic              [              31:0]                    pps_period_q;
+  logic              [              15:0]                    pps_tolerance_q;
+  logic              [               2:0][TABLE_INDEX_W-1:0] table_index_q;
+
+  logic                                                      run_active;
+  logic                                                      start_pending;
+  logic                                                      pps_start_armed;
+  logic                                                      commit_armed;
+  logic                                                      commit_pending;
+  logic                                                      commit_taken;
+  logic                                                      late_arm;
+  logic                                                      arm_refused;
+  logic                                                      commit_complete;
+
+  assign commit_spectrum = {commit_high_q, commit_low_q};
+
+  // PPS, COUNTERS, TABLES
+  logic                                      pps_accept;
+  logic                                      pps_missing;
+  logic                                      pps_doubled;
+  logic                                      pps_locked;
+  logic          [     SPECTRUM_W-1:0]       latch_spectrum;
+  logic          [SAMPLE_OFFSET_W-1:0]       latch_offset;
+  logic          [    PPS_COUNT_W-1:0]       latch_pps_count;
+  logic                                      latch_valid;
+  logic                                      pps_period_write;
+
+  logic          [  STAT_COUNTERS-1:0][ 4:0] stat_increment;
+  logic          [  STAT_COUNTERS-1:0][31:0] stat_count;
+  logic                                      stats_clear;
+
+  logic                                      table_request;
+  logic                                      table_done;
+  logic                                      table_error;
+  logic          [     APB_DATA_W-1:0]       table_rdata;
+  kfs_table_id_e                             table_id;
+  logic          [                1:0]       table_window;
+
+  // DECODE
+  logic          [     APB_ADDR_W-1:0]       address;
+  logic                                      ring_hit;
+  logic                                      ring_select;
+  logic          [                3:0]       ring_offset;
+  logic                                      stat_hit;
+  logic          [                3:0]       stat_select;
+  logic                                      table_hit;
+  logic                                      table_data;
+  logic                                      mapped;
+  logic                                      read_only;
+  logic                                      shadow_hit;
+  logic                                      geometry_hit;
+  logic          [               31:0]       read_data;
+
+  assign address = apb_paddr;
+  assign ring_hit = (address[15:7] == ADDR_RING_BASE[15:7]) && (address[5] == 1'b0);
+  assign ring_select = address[6];
+  assign ring_offset = {1'b0, address[4:2]};
+  assign stat_hit = (address[15:6] == ADDR_STAT_BASE[15:6]) && (address[5:2] < STAT_COUNTERS[3:0]);
+  assign stat_select = address[5:2];
+  assign table_hit = (address[15:5] == ADDR_TABLE_BASE[15:5]) && (address[4:3] != 2'd3);
+  assign table_window = address[4:3];
+  assign table_data = address[2];
+
+  always_comb begin
+    unique case (table_window)
+      2'd0:    table_id = TABLE_PFB_COEF;
+      2'd1:    table_id = TABLE_FB_GAIN;
+      default: table_id = TABLE_HISTOGRAM;
+    endcase
+  end
+
+  logic [31:0] status_word;
+
+  assign status_word = {
+    22'd0,
+    pps_locked,
+    late_arm,
+    commit_taken,
+    commit_armed,
+    commit_pending,
+    chain_busy,
+    ingress_ctrl_running,
+    pps_start_armed,
+    start_pending,
+    run_active
+  };
+
+  always_comb begin
+    mapped       = 1'b1;
+    read_only    = 1'b0;
+    shadow_hit   = 1'b0;
+    geometry_hit = 1'b0;
+    read_data    = '0;
+
+    if (address[1:0] != 2'b00) begin
+      mapped = 1'b0;
+    end else if (ring_hit) begin
+      unique case (ring_offset)
+        RING_CONTROL: read_data = {31'd0, ring_q[ring_select].enable};
+        RING_BASE_LO: begin
+          read_data    = {ring_q[ring_select].base[31:12], 12'd0};
+          geometry_hit = 1'b1;
+        end
+        RING_BASE_HI: begin
+          read_data    = ring_q[ring_select].base[63:32];
+          geometry_hit = 1'b1;
+        end
+        RING_SIZE: begin
+          read_data    = {ring_q[ring_select].size, 12'd0};
+          geometry_hit = 1'b1;
+        end
+        RING_TAIL: read_data = ring_q[ring_select].tail;
+        RING_HEAD: begin
+          read_data = dma_ctrl_head[ring_select];
+          read_only = 1'b1;
+        end
+        RING_IRQ_COUNT: read_data = {16'd0, ring_q[ring_select].irq_count};
+        default: read_data = ring_q[ring_select].irq_timeout;
+      endcase
+    end else if (stat_hit) begin
+      read_data = stat_count[stat_select];
+      read_only = 1'b1;
+    end else if (table_hit) begin
+      read_data = {{(32 - TABLE_INDEX_W) {1'b0}}, table_index_q[table_id]};
+    end else begin
+      unique case (address)
+        ADDR_ID: begin
+          read_data = ID_VALUE;
+          read_only = 1'b1;
+        end
+        ADDR_BUILD: begin
+          read_data = LOG2_POINTS;
+          read_only = 1'b1;
+        end
+        ADDR_CONTROL: read_data = '0;
+        ADDR_STATUS: begin
+          read_data = status_word;
+          read_only = 1'b1;
+        end
+        ADDR_COMMIT_LO: read_data = commit_low_q;
+        ADDR_COMMIT_HI: read_data = {16'd0, commit_high_q};
+        ADDR_CONFIG_COUNT: begin
+          read_data = {filterbank_ctrl_config_count, ingress_ctrl_config_count};
+          read_only = 1'b1;
+        end
+        ADDR_IRQ_STATUS: read_data = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
+        ADDR_IRQ_ENABLE: read_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
+        ADDR_FFT_OVERFLOW: read_data = {15'd0, fft_overflow_q};
+
+        ADDR_FFT_SHIFT: begin
+          read_data  = {15'd0, shadow_q.fft_shift};
+          shadow_hit = 1'b1;
+        end
+        ADDR_STOKES_SHIFT: begin
+          read_data  = {27'd0, shadow_q.stokes_shift};
+          shadow_hit = 1'b1;
+        end
+        ADDR_SK_M: begin
+          read_data  = {23'd0, shadow_q.sk_m};
+          shadow_hit = 1'b1;
+        end
+        ADDR_SK_S2_SHIFT: begin
+          read_data  = {27'd0, shadow_q.sk_s2_shift};
+          shadow_hit = 1'b1;
+        end
+        ADDR_SK_T_LO: begin
+          read_data  = {16'd0, shadow_q.sk_t_lo};
+          shadow_hit = 1'b1;
+        end
+        ADDR_SK_T_HI: begin
+          read_data  = {16'd0, shadow_q.sk_t_hi};
+          shadow_hit = 1'b1;
+        end
+        ADDR_INTEG_LENGTH: begin
+          read_data  = {15'd0, shadow_q.integ_length};
+          shadow_hit = 1'b1;
+        end
+        ADDR_FB_CONTROL: begin
+          read_data = {
+            11'd0,
+            shadow_q.fb_shift,
+            6'd0,
+            shadow_q.fb_bits,
+            1'b0,
+            shadow_q.fb_channel_log2,
+            3'd0,
+            shadow_q.fb_enable
+          };
+          shadow_hit = 1'b1;
+        end
+        ADDR_FB_TIME_SUM: begin
+          read_data  = {23'd0, shadow_q.fb_time_sum};
+          shadow_hit = 1'b1;
+        end
+        ADDR_DIODE_CONTROL: begin
+          read_data  = {16'd0, shadow_q.diode_settle, 7'd0, shadow_q.diode_enable};
+          shadow_hit = 1'b1;
+        end
+        ADDR_DIODE_PERIOD: begin
+          read_data  = {16'd0, shadow_q.diode_period};
+          shadow_hit = 1'b1;
+        end
+        ADDR_DIODE_ON: begin
+          read_data  = {16'd0, shadow_q.diode_on};
+          shadow_hit = 1'b1;
+        end
+        ADDR_SOURCE_CONTROL: begin
+          read_data = {
+            8'd0,
+            shadow_q.source_noise_amplitude,
+            shadow_q.source_tone_amplitude,
+            7'd0,
+            shadow_q.source_enable
+          };
+          shadow_hit = 1'b1;
+        end
+        ADDR_SOURCE_TONE_STEP: begin
+          read_data  = shadow_q.source_tone_step;
+          shadow_hit = 1'b1;
+        end
+
+        ADDR_INGRESS_CONTROL:
+        read_data = {16'd0, live_q.overrange_level, 7'd0, live_q.align_check_enable};
+        ADDR_HISTOGRAM_CYCLES: read_data = live_q.histogram_cycles;
+        ADDR_HISTOGRAM_CONTROL: read_data = '0;
+
+        ADDR_PPS_PERIOD: read_data = pps_period_q;
+        ADDR_PPS_TOLERANCE: read_data = {16'd0, pps_tolerance_q};
+        ADDR_PPS_LATCH_SPECTRUM_LO: begin
+          read_data = latch_spectrum[31:0];
+          read_only = 1'b1;
+        end
+        ADDR_PPS_LATCH_SPECTRUM_HI: begin
+          read_data = {latch_valid, 15'd0, latch_spectrum[SPECTRUM_W-1:32]};
+          read_only = 1'b1;
+        end
+        ADDR_PPS_LATCH_OFFSET: begin
+          read_data = latch_offset;
+          read_only = 1'b1;
+        end
+        ADDR_PPS_LATCH_COUNT: begin
+          read_data = latch_pps_count;
+          read_only = 1'b1;
+        end
+        ADDR_PPS_COUNT: begin
+          read_data = ctrl_ingress_pps_count;
+          read_only = 1'b1;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // COMMAND CHECKS
+  logic [3:0] command;
+  logic       command_several;
+  logic       control_error;
+  logic       run_busy;
+
+  assign run_busy        = run_active | start_pending | pps_start_armed;
+  assign command         = apb_pwdata[3:0];
+  assign command_several = (command & (command - 4'd1)) != 4'd0;
+
+  always_comb begin
+    control_error = command_several;
+    if (command[COMMAND_START] && run_busy) begin
+      control_error = 1'b1;
+    end
+    if (command[COMMAND_START_PPS] && (run_busy || (pps_period_q == '0))) begin
+      control_error = 1'b1;
+    end
+    if (command[COMMAND_ARM] && commit_pending) begin
+      control_error = 1'b1;
+    end
+  end
+
+  // RESPONSE
+  logic table_path;
+  logic access_error;
+  logic write_enable;
+
+  assign table_path = table_hit & table_data & ~strobe_error;
+
+  always_comb begin
+    access_error = ~mapped;
+    if (apb_pwrite) begin
+      if (strobe_error || read_only) begin
+        access_error = 1'b1;
+      end
+      if (shadow_hit && commit_pending) begin
+        access_error = 1'b1;
+      end
+      if (geometry_hit && ring_q[ring_select].enable) begin
+        access_error = 1'b1;
+      end
+      if ((address == ADDR_CONTROL) && control_error) begin
+        access_error = 1'b1;
+      end
+    end
+    if (table_path) begin
+      access_error = table_error;
+    end
+  end
+
+  assign apb_pready = alive_q & (~table_path | table_done);
+  assign apb_prdata = table_path ? table_rdata : read_data;
+  assign apb_pslverr = access & apb_pready & access_error;
+  assign write_enable = access & alive_q & apb_pwrite & ~table_path & ~access_error;
+
+  assign table_request = access & alive_q & table_path;
+
+  // Protection bits carry no meaning for this slave
+  logic unused_pprot;
+  assign unused_pprot = ^apb_pprot;
+
+  // WRITE STROBES
+  logic control_write;
+  logic start_write;
+  logic start_pps_write;
+  logic stop_write;
+  logic arm_write;
+
+  assign control_write   = write_enable & (address == ADDR_CONTROL);
+  assign start_write     = control_write & command[COMMAND_START];
+  assign start_pps_write = control_write & command[COMMAND_START_PPS];
+  assign stop_write      = control_write & command[COMMAND_STOP];
+  assign arm_write       = control_write & command[COMMAND_ARM];
+  assign stats_clear     = control_write & apb_pwdata[COMMAND_STATS_CLEAR];
+
+  // SHADOW BANK
+  always_comb begin
+    shadow_d = shadow_q;
+    if (write_enable) begin
+      unique case (address)
+        ADDR_FFT_SHIFT:        shadow_d.fft_shift = apb_pwdata[FFT_STAGES_MAX-1:0];
+        ADDR_STOKES_SHIFT:     shadow_d.stokes_shift = apb_pwdata[4:0];
+        ADDR_SK_M:             shadow_d.sk_m = apb_pwdata[8:0];
+        ADDR_SK_S2_SHIFT:      shadow_d.sk_s2_shift = apb_pwdata[4:0];
+        ADDR_SK_T_LO:          shadow_d.sk_t_lo = apb_pwdata[15:0];
+        ADDR_SK_T_HI:          shadow_d.sk_t_hi = apb_pwdata[15:0];
+        ADDR_INTEG_LENGTH:     shadow_d.integ_length = apb_pwdata[16:0];
+        ADDR_FB_CONTROL: begin
+          shadow_d.fb_enable       = apb_pwdata[0];
+          shadow_d.fb_channel_log2 = apb_pwdata[6:4];
+          shadow_d.fb_bits         = apb_pwdata[9:8];
+          shadow_d.fb_shift        = apb_pwdata[20:16];
+        end
+        ADDR_FB_TIME_SUM:      shadow_d.fb_time_sum = apb_pwdata[8:0];
+        ADDR_DIODE_CONTROL: begin
+          shadow_d.diode_enable = apb_pwdata[0];
+          shadow_d.diode_settle = apb_pwdata[15:8];
+        end
+        ADDR_DIODE_PERIOD:     shadow_d.diode_period = apb_pwdata[15:0];
+        ADDR_DIODE_ON:         shadow_d.diode_on = apb_pwdata[15:0];
+        ADDR_SOURCE_CONTROL: begin
+          shadow_d.source_enable          = apb_pwdata[0];
+          shadow_d.source_tone_amplitude  = apb_pwdata[15:8];
+          shadow_d.source_noise_amplitude = apb_pwdata[23:16];
+        end
+        ADDR_SOURCE_TONE_STEP: shadow_d.source_tone_step = apb_pwdata;
+        default:               ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CFG_DEFAULT;
+    end else begin
+      shadow_q <= shadow_d;
+    end
+  end
+
+  // HOST REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_low_q <= '0;
+      commit_high_q <= '0;
+      irq_enable_q <= '0;
+      pps_period_q <= '0;
+      pps_tolerance_q <= '0;
+      live_q <= '{
+          align_check_enable: 1'b0,
+          overrange_level: 8'd127,
+          histogram_start: 1'b0,
+          histogram_cycles: 32'd65536
+      };
+    end else begin
+      live_q.histogram_start <= 1'b0;
+      if (write_enable) begin
+        unique case (address)
+          ADDR_COMMIT_LO: commit_low_q <= apb_pwdata;
+          ADDR_COMMIT_HI: commit_high_q <= apb_pwdata[SPECTRUM_W-33:0];
+          ADDR_IRQ_ENABLE: irq_enable_q <= apb_pwdata[IRQ_W-1:0];
+          ADDR_PPS_PERIOD: pps_period_q <= apb_pwdata;
+          ADDR_PPS_TOLERANCE: pps_tolerance_q <= apb_pwdata[15:0];
+          ADDR_INGRESS_CONTROL: begin
+            live_q.align_check_enable <= apb_pwdata[0];
+            live_q.overrange_level    <= apb_pwdata[15:8];
+          end
+          ADDR_HISTOGRAM_CYCLES: live_q.histogram_cycles <= apb_pwdata;
+          ADDR_HISTOGRAM_CONTROL: live_q.histogram_start <= apb_pwdata[0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign pps_period_write = write_enable & (address == ADDR_PPS_PERIOD);
+
+  // RING REGISTERS
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    logic ring_write;
+
+    assign ring_write = write_enable & ring_hit & (ring_select == r[0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_q[r] <= RING_DEFAULT;
+      end else if (ring_write) begin
+        unique case (ring_offset)
+          RING_CONTROL: ring_q[r].enable <= apb_pwdata[0];
+          RING_BASE_LO: ring_q[r].base[31:12] <= apb_pwdata[31:12];
+          RING_BASE_HI: ring_q[r].base[63:32] <= apb_pwdata;
+          RING_SIZE: ring_q[r].size <= apb_pwdata[31:12];
+          RING_TAIL: ring_q[r].tail <= apb_pwdata;
+          RING_IRQ_COUNT: ring_q[r].irq_count <= apb_pwdata[15:0];
+          RING_IRQ_TIMEOUT: ring_q[r].irq_timeout <= apb_pwdata;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // TABLE WINDOWS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_index_q <= '0;
+    end else begin
+      for (int w = 0; w < 3; w++) begin
+        if (write_enable && table_hit && !table_data && (table_window == w[1:0])) begin
+          table_index_q[w] <= apb_pwdata[TABLE_INDEX_W-1:0];
+        end else if (access && table_path && table_done && !table_error && (table_window == w[1:0])) begin
+          table_index_q[w] <= table_index_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  kfs_ctrl_table u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (table_request),
+      .write         (apb_pwrite),
+      .table_id      (table_id),
+      .index         (table_index_q[table_window]),
+      .wdata         (apb_pwdata),
+      .done          (table_done),
+      .error         (table_error),
+      .rdata         (table_rdata),
+      .table_req     (ctrl_units_table_req),
+      .ingress_rsp   (ingress_ctrl_table_rsp),
+      .pfb_rsp       (pfb_ctrl_table_rsp),
+      .filterbank_rsp(filterbank_ctrl_table_rsp)
+  );
+
+  // RUN AND COMMIT
+  kfs_ctrl_run #(
+      .CFG_RESET(CFG_DEFAULT)
+  ) u_run (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .start_write            (start_write),
+      .start_pps_write        (start_pps_write),
+      .stop_write             (stop_write),
+      .arm_write              (arm_write),
+      .commit_spectrum        (commit_spectrum),
+      .shadow                 (shadow_q),
+      .shadow_next            (shadow_d),
+      .pps_accept             (pps_accept),
+      .chain_busy             (chain_busy),
+      .ingress_running        (ingress_ctrl_running),
+      .ingress_spectrum       (ingress_ctrl_spectrum),
+      .ingress_commit_taken   (ingress_ctrl_commit_taken),
+      .ingress_config_count   (ingress_ctrl_config_count),
+      .filterbank_config_count(filterbank_ctrl_config_count),
+      .cfg                    (ctrl_units_cfg),
+      .start                  (ctrl_ingress_start),
+      .stop                   (ctrl_ingress_stop),
+      .commit_armed           (commit_armed),
+      .commit_armed_spectrum  (ctrl_ingress_commit_spectrum),
+      .run_active             (run_active),
+      .start_pending          (start_pending),
+      .pps_start_armed        (pps_start_armed),
+      .commit_pending         (commit_pending),
+      .commit_taken           (commit_taken),
+      .late_arm               (late_arm),
+      .arm_refused            (arm_refused),
+      .commit_complete        (commit_complete)
+  );
+
+  assign ctrl_ingress_commit_armed = commit_armed;
+
+  // PPS
+  kfs_ctrl_pps #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) u_pps (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pps               (pps),
+      .period            (pps_period_q),
+      .tolerance         (pps_tolerance_q),
+      .period_write      (pps_period_write),
+      .start             (ctrl_ingress_start),
+      .run_active        (run_active),
+      .accept            (pps_accept),
+      .missing           (pps_missing),
+      .doubled           (pps_doubled),
+      .locked            (pps_locked),
+      .time_pps_count    (ctrl_ingress_pps_count),
+      .time_sample_offset(ctrl_ingress_sample_offset),
+      .latch_spectrum    (latch_spectrum),
+      .latch_offset      (latch_offset),
+      .latch_pps_count   (latch_pps_count),
+      .latch_valid       (latch_valid)
+  );
+
+  // STATISTICS
+  always_comb begin
+    stat_increment     = '0;
+    stat_increment[0]  = {4'd0, ingress_ctrl_spectrum_event};
+    stat_increment[1]  = {4'd0, dma_ctrl_published_event[0]};
+    stat_increment[2]  = {4'd0, dma_ctrl_published_event[1]};
+    stat_increment[3]  = {4'd0, dma_ctrl_dropped_event[0]};
+    stat_increment[4]  = {4'd0, dma_ctrl_dropped_event[1]};
+    stat_increment[5]  = {4'd0, dma_ctrl_axi_error_event};
+    stat_increment[6]  = {4'd0, ingress_ctrl_zero_filled_event};
+    stat_increment[7]  = ingress_ctrl_overrange_event;
+    stat_increment[8]  = {4'd0, ingress_ctrl_pattern_error_event};
+    stat_increment[9]  = {4'd0, pps_missing};
+    stat_increment[10] = {4'd0, pps_doubled};
+    stat_increment[11] = {4'd0, |fft_ctrl_overflow};
+    stat_increment[12] = {4'd0, stokes_ctrl_saturation_event};
+    stat_increment[13] = sk_ctrl_flagged_event;
+  end
+
+  kfs_ctrl_stats #(
+      .COUNTERS   (STAT_COUNTERS),
+      .INCREMENT_W(5)
+  ) u_stats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stats_clear),
+      .increment(stat_increment),
+      .count    (stat_count)
+  );
+
+  // INTERRUPT AND STICKY STATUS
+  // A W1C write and a new event in one cycle leave the bit set.
+  logic [IRQ_W-1:0] irq_event;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [FFT_STAGES_MAX-1:0] overflow_clear;
+
+  always_comb begin
+    irq_event                     = '0;
+    irq_event[IRQ_RING0]          = dma_ctrl_irq[0];
+    irq_event[IRQ_RING1]          = dma_ctrl_irq[1];
+    irq_event[IRQ_COMMIT_DONE]    = commit_complete;
+    irq_event[IRQ_LATE_ARM]       = arm_refused;
+    irq_event[IRQ_PPS_MISSING]    = pps_missing;
+    irq_event[IRQ_PPS_DOUBLED]    = pps_doubled;
+    irq_event[IRQ_PPS_ACCEPTED]   = pps_accept;
+    irq_event[IRQ_AXI_ERROR]      = dma_ctrl_axi_error_event;
+    irq_event[IRQ_RECORD_DROPPED] = |dma_ctrl_dropped_event;
+    irq_event[IRQ_FFT_OVERFLOW]   = |fft_ctrl_overflow;
+  end
+
+  assign irq_clear = (write_enable && (address == ADDR_IRQ_STATUS)) ? apb_pwdata[IRQ_W-1:0] : '0;
+  assign overflow_clear = (write_enable && (address == ADDR_FFT_OVERFLOW)) ? apb_pwdata[FFT_STAGES_MAX-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q   <= '0;
+      fft_overflow_q <= '0;
+    end else begin
+      irq_status_q   <= (irq_status_q & ~irq_clear) | irq_event;
+      fft_overflow_q <= (fft_overflow_q & ~overflow_clear) | fft_ctrl_overflow;
+    end
+  end
+
+
+  // OUTPUTS
+  assign irq               = |(irq_status_q & irq_enable_q);
+  assign ctrl_ingress_live = live_q;
+  assign ctrl_dma_ring     = ring_q;
+
+endmodule
