@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test mutants model synth pnr clean
+.PHONY: ci lint elab test mutants model clean
 
 ci: lint elab test mutants
 
@@ -20,12 +20,6 @@ mutants:
 
 model:
 	python3 dv/model/targets.py
-
-synth:
-	syn/run_synth.sh
-
-pnr:
-	syn/run_pnr.sh
 
 clean:
 	rm -rf build

@@ -48,6 +48,8 @@ module kfs_top
     input  logic [           1:0] m_axi_bresp,
 
     // AXI4 master, read channels, held inactive
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The read channels are ports of the standard interface that the block never uses.
     output logic                  m_axi_arvalid,
     input  logic                  m_axi_arready,
     output logic [  AXI_ID_W-1:0] m_axi_arid,
@@ -65,12 +67,23 @@ module kfs_top
     input  logic [AXI_DATA_W-1:0] m_axi_rdata,
     input  logic [           1:0] m_axi_rresp,
     input  logic                  m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Timing and status
     input  logic pps,          // retimed to clk by the board, registered once here
     output logic noise_diode,
     output logic irq
 );
+
+  // ELABORATION CHECKS
+  if (LOG2_POINTS < LOG2_POINTS_MIN || LOG2_POINTS > LOG2_POINTS_MAX) begin : g_size_check
+    $error("LOG2_POINTS must lie in %0d to %0d", LOG2_POINTS_MIN, LOG2_POINTS_MAX);
+  end
+
+  // The header layout is shared with software, so its size is checked here
+  if ($bits(kfs_header_t) != HEADER_W) begin : g_header_size_check
+    $error("kfs_header_t is not %0d bits", HEADER_W);
+  end
 
   // RESET
   logic rst_sync_n;

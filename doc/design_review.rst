@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+only faults they could show. A second reading of the plan added the cases in
+the second table. Each row gives the failing case, its severity, the fix now in
+the design, and the test or run that covers it. A cover marked *planned* has
+no test in the suite yet and is listed in the known issues of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - A feedforward multi-path commutator on the PFB's lane order needs
+       1.5N-8 delay words, which puts the SRAM total at 46.2 Mbit.
+     - serious
+     - Eight radix-2² delay-feedback lanes of N/8 points, a lane rotator
+       W_N^(l·k1) and a cross-lane 8-point stage. Exactly N-8 delay words and
+       output order rev(8t+l).
+     - FFT unit test against the bit-exact model and NumPy, output order
+       checked (``fft_unit``). SRAM report of ``make synth``: *planned*.
+   * - A blanked SK block released nothing, so a channel block missed a dump
+       and the next record held two integrations.
+     - serious
+     - Every SK block end is a release pass. Flagged or blanked channels
+       release zeros with a mark, so the integrator dumps on schedule.
+     - SK and integrator unit test with blanked and flagged blocks
+       (``sk_integrator_unit``).
+   * - Parameters switched at different spectra (M at the record base,
+       thresholds at the armed spectrum), mixing scales inside one block.
+     - serious
+     - A commit restarts the block schedule and the filterbank at the armed
+       spectrum. Integrations that would mix parameter sets are discarded and
+       the record being dumped is aborted.
+     - SK and integrator unit test with a restart changing M, L, s2_shift and
+       thresholds (``sk_integrator_unit``).
+   * - A delay-feedback FFT stage finishing frame S-1 with the new shift gives
+       even and odd bins different gains.
+     - serious
+     - Each pipeline point loads its parameters on the first frame that
+       carries the new configuration count, and a delay-feedback stage treats
+       all results of one frame with one setting.
+     - FFT unit test with a shift-schedule change between frames
+       (``fft_unit``).
+   * - An asynchronous PPS through a synchronizer starts beams 8 samples
+       apart.
+     - serious
+     - PPS arrives retimed to the sample clock and is registered once, with
+       input delays in the SDC.
+     - Control unit test of the start cycle after a PPS edge
+       (``ctrl_unit``). SDC check: *planned* with ``make synth``.
+   * - A stop left records open, a pending commit that never completed and
+       stale RAM contents dumped at the next start.
+     - serious
+     - Stop aborts open records and cancels a commit that the ingress has not
+       taken. After any restart each channel block's first integration is
+       written without a dump.
+     - SK and integrator unit test with a stop during a dump
+       (``sk_integrator_unit``). Control unit test of stop against a pending
+       commit (``ctrl_unit``).
+   * - An APB write just after rst_n rises completed into a register still in
+       reset.
+     - serious
+     - PREADY, the AXI valids and ADC capture follow the synchronized reset.
+     - Control unit test with accesses in the first cycle after rst_n rises
+       and after the internal reset releases (``ctrl_unit``).
+   * - The reorder buffer cannot be single-port, because reads and writes hit
+       every bank in every cycle.
+     - serious
+     - Two-port RAM for the reorder buffer. The budget counts logical bits.
+     - Reorder and separation unit test over both mapping parities
+       (``separate_unit``).
+   * - The filterbank accumulator overflows at C=64 and S=256.
+     - serious
+     - log2 C low bits are rounded off after the channel sum.
+     - Filterbank unit test at C=64, S=256 with full-scale input
+       (``filterbank_unit``).
+   * - A steady tone cannot be read to 0.2 dB from 16-bit powers without
+       saturating the strong tone, and a steady tone reads SK near 0.
+     - serious
+     - The two-tone test sets the Stokes shift for the weak channel, lets the
+       strong channels saturate and opens the SK thresholds.
+     - Two-tone target on the model (``make model``). On the RTL:
+       *planned*.
+   * - A doubled PPS could start a run early, and the first edge after reset
+       was unchecked.
+     - minor
+     - Start only on an edge the checker accepts, after two good edges.
+     - Control unit test (``ctrl_unit``).
+   * - Saturating to -2^17 lets a later negation wrap.
+     - minor
+     - Saturate to ±(2^17-1).
+     - FFT unit test with a full-scale square wave (``fft_unit``).
+   * - Status known only late in a frame could not reach that spectrum's tag.
+     - minor
+     - Status travels on the frame-end beat and is merged at the next tag
+       queue.
+     - Ingress unit test with a valid drop late in a frame
+       (``ingress_unit``).
+   * - S2 wraps at M=256 with a small s2_shift.
+     - minor
+     - S2 saturates and the smallest safe shift per M is specified.
+     - SK and integrator unit test below the smallest safe shift
+       (``sk_integrator_unit``).
+   * - The histogram's single-port RAM cannot read and write every cycle.
+     - minor
+     - One sample every second cycle, with forwarding on a repeated bin.
+     - Ingress unit test with runs of equal samples (``ingress_unit``).
+   * - The SK comparison at full width costs about 74 multiplier equivalents.
+     - minor
+     - S1 is normalized to a 16-bit mantissa and a shift, with 16-bit
+       thresholds.
+     - SK false-alarm target on the model (``make model``). Area: *planned*
+       with ``make synth``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - With the diode toggling at record bases, the rolling boundaries put
+       diode-on and diode-off spectra into one record under one diode state.
+     - serious
+     - The header carries, per channel block, the count of unblanked
+       diode-on spectra integrated. For calibration each diode state starts
+       at a record base and lasts at least 2L.
+     - SK and integrator unit test of the diode-on count
+       (``sk_integrator_unit``).
+   * - A stop while the commit spectrum is between the FFT and Stokes leaves
+       the pipeline with two parameter sets.
+     - serious
+     - Stop cancels a commit only before the ingress has taken it. A taken
+       commit completes as its spectrum drains, and every unit reloads the
+       committed set at the next start.
+     - Control unit test of stop before and after the commit is taken
+       (``ctrl_unit``).
+   * - After one missing PPS edge, every later edge is rejected, because it is
+       measured from the last accepted edge.
+     - serious
+     - Edges are measured against the flywheel's expected edge, which
+       advances by one period when an edge is missing.
+     - Control unit test of a missing edge followed by good edges
+       (``ctrl_unit``).
+   * - After a start or commit the filterbank uses old or random mask bits
+       until each channel block's first evaluation.
+     - serious
+     - One mask-valid flop per channel block, cleared at the restart spectrum
+       and set after that block's first evaluation. While it is clear, no
+       channel of the block is masked.
+     - SK and integrator unit test of the mask after a restart
+       (``sk_integrator_unit``).
+   * - A commit armed at spectrum 0, 1 or 2 never completes, because the PFB
+       does not emit the warm-up spectra.
+     - serious
+     - Units switch on the first frame whose configuration count is new, not
+       on the spectrum number, so the first emitted frame carries the commit.
+     - Control unit test arming spectrum 0 before a start (``ctrl_unit``).
+       End-to-end: *planned*.

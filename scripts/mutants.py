@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table, and run the table.
+
+draw  adds rows for the named units to dv/mutants/mutants.tsv (lines drawn
+      with shuf from a fixed seed, half in control logic).
+run   applies each row whose unit is enabled in dv/mutants/units.txt to a copy
+      of the repository and runs the row's test there. A row is killed when the
+      test fails. A build error or a wall-clock time-out is not a kill.
+"""
+
+import argparse
+import csv
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+ENABLED = ROOT / "dv" / "mutants" / "units.txt"
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+CONTROL = re.compile(
+    r"\b(if|else|case|valid|ready|start|end|state|enable|count|pending|abort|last|first|full|empty)\b")
+
+# Operators in a fixed order of preference; the first that applies is used,
+# starting at an offset taken from the row number.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("if (", "if (!"),
+    (">>", "<<"),
+    ("'0", "'1"),
+]
+
+
+def candidate_lines(path):
+    lines = []
+    in_comment = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        stripped = text.strip()
+        if in_comment:
+            in_comment = "*/" not in stripped
+            continue
+        if stripped.startswith("/*"):
+            in_comment = "*/" not in stripped
+            continue
+        if not stripped or stripped.startswith("//"):
+            continue
+        if re.match(r"^(module|endmodule|import|input|output|parameter|localparam|typedef|logic|"
+                    r"assert|assume|cover|property|endproperty|begin|end|endcase|default:|always|"
+                    r"genvar|generate|endgenerate|function|endfunction|package|endpackage)\b", stripped):
+            continue
+        code = stripped.split("//")[0]
+        if mutate(code, 0) is None:
+            continue
+        lines.append((number, text))
+    return lines
+
+
+def mutate(text, offset):
+    code, sep, comment = text.partition("//")
+    for index in range(len(OPERATORS)):
+        old, new = OPERATORS[(index + offset) % len(OPERATORS)]
+        if old not in code:
+            continue
+        if old == "if (" and "if (!" in code:
+            continue
+        return code.replace(old, new, 1) + sep + comment
+    return None
+
+
+def shuf(items, seed):
+    """Order items with coreutils shuf and a fixed random source."""
+    source = ROOT / "build" / "mutants" / f"seed_{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w") as handle:
+        handle.write("# Deliberate test bugs: each row is one planted RTL fault, applied to a copy only.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for unit_spec in args.units:
+        unit, count, test = unit_spec.split(":", 2)
+        count = int(count)
+        control, data = [], []
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            if path.name.endswith("_checker.sv"):
+                continue
+            for number, text in candidate_lines(path):
+                key = (str(path.relative_to(ROOT)), str(number))
+                if key in taken:
+                    continue
+                entry = f"{key[0]}:{number}"
+                (control if CONTROL.search(text) else data).append(entry)
+        picks = shuf(control, args.seed)[: (count + 1) // 2] + shuf(data, args.seed)[: count // 2]
+        if len(picks) < count:
+            picks += shuf(control, args.seed + 1)[(count + 1) // 2: (count + 1) // 2 + count - len(picks)]
+        for entry in picks:
+            file_name, number = entry.rsplit(":", 1)
+            text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+            new = mutate(text, next_id)
+            rows.append({
+                "id": str(next_id), "unit": unit,
+                "kind": "control" if CONTROL.search(text) else "data",
+                "file": file_name, "line": number,
+                "old": text.strip(), "new": new.strip(), "test": test,
+            })
+            next_id += 1
+    write_table(rows)
+    print(f"mutants: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def copy_repository(destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+    ignore = shutil.ignore_patterns("build", ".git", "__pycache__")
+    shutil.copytree(ROOT, destination, ignore=ignore)
+
+
+def run(args):
+    rows = read_table()
+    enabled = set()
+    if ENABLED.exists():
+        enabled = {line.split()[0] for line in ENABLED.read_text().splitlines()
+                   if line.strip() and not line.startswith("#")}
+    selected = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
+    if not selected:
+        print("mutants: no unit enabled")
+        return 0
+    survivors = []
+    for row in selected:
+        copy = WORK / f"mutant_{row['id']}"
+        copy_repository(copy)
+        target = copy / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        number = int(row["line"]) - 1
+        if lines[number].strip() != row["old"]:
+            print(f"mutant {row['id']}: FAIL, line {row['file']}:{row['line']} no longer reads as drawn")
+            survivors.append(row["id"])
+            continue
+        lines[number] = lines[number].replace(row["old"], row["new"], 1)
+        target.write_text("".join(lines))
+        build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/kfs.f",
+                                "--top-module", "kfs_top", "-GLOG2_POINTS=10"],
+                               cwd=copy, capture_output=True, text=True)
+        if build.returncode != 0:
+            outcome = "build error"
+        else:
+            try:
+                result = subprocess.run(["bash", "-c", row["test"]], cwd=copy,
+                                        capture_output=True, text=True, timeout=args.timeout)
+                outcome = "killed" if result.returncode != 0 else "survived"
+            except subprocess.TimeoutExpired:
+                outcome = "time-out"
+        print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {outcome}")
+        if outcome != "killed":
+            survivors.append(row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+    waived = set()
+    waiver_file = ROOT / "dv" / "mutants" / "waived.txt"
+    if waiver_file.exists():
+        waived = {line.split()[0] for line in waiver_file.read_text().splitlines()
+                  if line.strip() and not line.startswith("#")}
+    unwaived = [mutant for mutant in survivors if mutant not in waived]
+    print(f"mutants: {len(selected) - len(survivors)} of {len(selected)} killed, unwaived survivors: {unwaived}")
+    return 1 if unwaived else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", type=int, default=20261220)
+    draw_parser.add_argument("units", nargs="+", help="unit:count:test command")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
