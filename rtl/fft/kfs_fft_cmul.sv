@@ -1,0 +1,85 @@
+// Complex multiply by a Q1.15 twiddle with rounding and symmetric saturation.
+module kfs_fft_cmul
+  import kfs_pkg::*;
+(
+    input  logic                         clk,
+    input  kfs_complex_t                 data_in,
+    input  logic signed  [TWIDDLE_W-1:0] twiddle_re,
+    input  logic signed  [TWIDDLE_W-1:0] twiddle_im,
+    output kfs_complex_t                 data_out,
+    output logic                         saturated    // with data_out
+);
+
+  localparam int unsigned PRODUCT_W = DATA_W + TWIDDLE_W;
+  localparam int unsigned ROUND_SHIFT = TWIDDLE_W - 1;
+  localparam int unsigned LOW_W = ROUND_SHIFT + 3;
+  localparam int unsigned HIGH_W = PRODUCT_W - ROUND_SHIFT + 1;
+  localparam logic signed [HIGH_W-1:0] DATA_MAX = HIGH_W'((1 << (DATA_W - 1)) - 1);
+
+  // PRODUCTS
+  logic signed [PRODUCT_W-1:0] re_re_s1;
+  logic signed [PRODUCT_W-1:0] im_im_s1;
+  logic signed [PRODUCT_W-1:0] re_im_s1;
+  logic signed [PRODUCT_W-1:0] im_re_s1;
+
+  always_ff @(posedge clk) begin
+    re_re_s1 <= data_in.re * twiddle_re;
+    im_im_s1 <= data_in.im * twiddle_im;
+    re_im_s1 <= data_in.re * twiddle_im;
+    im_re_s1 <= data_in.im * twiddle_re;
+  end
+
+  // SPLIT SUMS
+  // Cut at the rounding position so that only the carry of the low part
+  // reaches the high sum in the next cycle.
+  logic signed [ LOW_W-1:0] re_low_s2;
+  logic signed [ LOW_W-1:0] im_low_s2;
+  logic signed [HIGH_W-1:0] re_high_s2;
+  logic signed [HIGH_W-1:0] im_high_s2;
+
+  localparam logic signed [LOW_W-1:0] ROUND_HALF = LOW_W'(1 << (ROUND_SHIFT - 1));
+
+  logic signed [LOW_W-1:0] re_re_low;
+  logic signed [LOW_W-1:0] im_im_low;
+  logic signed [LOW_W-1:0] re_im_low;
+  logic signed [LOW_W-1:0] im_re_low;
+
+  assign re_re_low = LOW_W'(re_re_s1[ROUND_SHIFT-1:0]);
+  assign im_im_low = LOW_W'(im_im_s1[ROUND_SHIFT-1:0]);
+  assign re_im_low = LOW_W'(re_im_s1[ROUND_SHIFT-1:0]);
+  assign im_re_low = LOW_W'(im_re_s1[ROUND_SHIFT-1:0]);
+
+  always_ff @(posedge clk) begin
+    re_low_s2  <= re_re_low - im_im_low + ROUND_HALF;
+    im_low_s2  <= re_im_low + im_re_low + ROUND_HALF;
+    re_high_s2 <= HIGH_W'(re_re_s1 >>> ROUND_SHIFT) - HIGH_W'(im_im_s1 >>> ROUND_SHIFT);
+    im_high_s2 <= HIGH_W'(re_im_s1 >>> ROUND_SHIFT) + HIGH_W'(im_re_s1 >>> ROUND_SHIFT);
+  end
+
+  // ROUND AND SATURATE
+  logic signed [HIGH_W-1:0] re_sum;
+  logic signed [HIGH_W-1:0] im_sum;
+  logic                     re_over;
+  logic                     im_over;
+
+  assign re_sum = re_high_s2 + HIGH_W'(re_low_s2 >>> ROUND_SHIFT);
+  assign im_sum = im_high_s2 + HIGH_W'(im_low_s2 >>> ROUND_SHIFT);
+  // Out of range when the bits above the data sign differ, or at -2^17
+  function automatic logic out_of_range(input logic signed [HIGH_W-1:0] value);
+    logic all_ones;
+    logic all_zeros;
+    all_ones  = &value[HIGH_W-1:DATA_W-1];
+    all_zeros = ~|value[HIGH_W-1:DATA_W-1];
+    return !(all_ones || all_zeros) || (all_ones && !(|value[DATA_W-2:0]));
+  endfunction
+
+  assign re_over = out_of_range(re_sum);
+  assign im_over = out_of_range(im_sum);
+
+  always_ff @(posedge clk) begin
+    data_out.re <= re_over ? (re_sum[HIGH_W-1] ? -DATA_W'(DATA_MAX) : DATA_W'(DATA_MAX)) : DATA_W'(re_sum);
+    data_out.im <= im_over ? (im_sum[HIGH_W-1] ? -DATA_W'(DATA_MAX) : DATA_W'(DATA_MAX)) : DATA_W'(im_sum);
+    saturated <= re_over | im_over;
+  end
+
+endmodule

@@ -1,0 +1,101 @@
+// Fixed delay line for one FFT stage, all lanes in one word.
+module kfs_fft_delay #(
+    parameter int unsigned WIDTH = 288,
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned RAM_MIN_DEPTH = 128
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] data_in,
+    output logic [WIDTH-1:0] data_out  // data_in of DEPTH cycles earlier
+);
+
+  if (DEPTH >= RAM_MIN_DEPTH) begin : g_ram
+    // SINGLE-PORT RAM
+    // Two input words are paired into one RAM word. Even cycles read, odd
+    // cycles write, and the read word is registered before use. The hold
+    // register and the output register add two cycles, so the RAM holds
+    // DEPTH/2-1 words.
+    localparam int unsigned WORDS = DEPTH / 2 - 1;
+    localparam int unsigned ADDR_W = $clog2(WORDS);
+
+    logic               odd_q;
+    logic [ ADDR_W-1:0] address_q;
+    logic [  WIDTH-1:0] hold_q;
+    logic [2*WIDTH-1:0] read_data;
+    logic [2*WIDTH-1:0] read_data_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        odd_q     <= 1'b0;
+        address_q <= '0;
+      end else begin
+        odd_q <= ~odd_q;
+        if (odd_q) begin
+          address_q <= (address_q == ADDR_W'(WORDS - 1)) ? '0 : address_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!odd_q) begin
+        hold_q <= data_in;
+      end
+      read_data_q <= read_data;
+    end
+
+    kfs_ram_sp #(
+        .WIDTH(2 * WIDTH),
+        .DEPTH(WORDS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (1'b1),
+        .we   (odd_q),
+        .addr (address_q),
+        .wdata({data_in, hold_q}),
+        .rdata(read_data)
+    );
+
+    // The low half was taken in on an even cycle and leaves on an even cycle.
+    assign data_out = odd_q ? read_data_q[2*WIDTH-1:WIDTH] : read_data_q[WIDTH-1:0];
+
+  end else if (DEPTH > 1) begin : g_flops
+    // FLOP RING
+    localparam int unsigned ENTRIES = DEPTH - 1;
+    localparam int unsigned POINTER_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+    logic [POINTER_W-1:0] pointer_q;
+    logic [    WIDTH-1:0] ring       [ENTRIES];
+    logic [    WIDTH-1:0] data_out_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pointer_q <= '0;
+      end else begin
+        pointer_q <= (pointer_q == POINTER_W'(ENTRIES - 1)) ? '0 : pointer_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      data_out_q <= ring[pointer_q];
+      ring[pointer_q] <= data_in;
+    end
+
+    assign data_out = data_out_q;
+
+  end else begin : g_register
+    logic [WIDTH-1:0] data_out_q;
+
+    always_ff @(posedge clk) begin
+      data_out_q <= data_in;
+    end
+
+    assign data_out = data_out_q;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_reset;  // a single register needs no pointer
+    assign unused_reset = rst_n;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+endmodule
