@@ -40,8 +40,9 @@ module kfs_sk_checker
     end
   end
 
-  assign order_error = ctrl_s2.valid & ctrl_s2.pass_start & ctrl_s2.active & seen_q[ctrl_s2.block]
-                     & (spectrum_q != last_q[ctrl_s2.block] + 1'b1);
+  // A restart beat begins a new order, so it is never compared with the old run
+  assign order_error = ctrl_s2.valid & ctrl_s2.pass_start & ctrl_s2.active & ~ctrl_s2.restart
+                     & seen_q[ctrl_s2.block] & (spectrum_q != last_q[ctrl_s2.block] + 1'b1);
   assign block_error = ctrl_s2.valid & ctrl_s2.pass_start & (ctrl_s2.block != next_block_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,7 +50,7 @@ module kfs_sk_checker
       seen_q <= '0;
       next_block_q <= '0;
     end else begin
-      if (ctrl_s2.restart) begin
+      if (ctrl_s2.restart || ctrl_s2.stop) begin
         seen_q <= '0;
       end
       if (ctrl_s2.valid && ctrl_s2.frame_start) begin

@@ -1,0 +1,139 @@
+import os
+import sys
+
+from . import adc, backend, control, datapath, dma, regs
+from .common import Sizes
+
+SCRIPTS = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                        '..', '..', '..', 'scripts'))
+
+
+def fft_latency(sizes):
+    m = sizes.log2_points - 3
+    return (1 << m) + m + 3 * ((m - 1) // 2) + 10
+
+
+def sk_latency(sizes):
+    # pin beat to the SK input: ingress, PFB, FFT, separation (one frame), Stokes
+    return 8 + 7 + fft_latency(sizes) + sizes.frame_cycles + 6 + 7
+
+
+class Result:
+    pass
+
+
+def resolve_adc(description, plan, sizes):
+    """Moves scenario cycles behind the setup and places drops given by spectrum."""
+    starts = [run['start'] for run in plan.runs]
+    out = {'components': [], 'valid_drops': []}
+    for item in description['components']:
+        item = dict(item)
+        if 'start_cycle' in item:
+            item['start_cycle'] += plan.offset
+        out['components'].append(item)
+    for drop in description['valid_drops']:
+        drop = dict(drop)
+        if 'spectrum' in drop:
+            run = drop.pop('run')
+            if run >= len(starts):
+                continue
+            drop['cycle'] = starts[run] + drop.pop('spectrum') * sizes.frame_cycles + drop.pop('beat')
+        else:
+            drop['cycle'] += plan.offset
+        out['valid_drops'].append(drop)
+    return out
+
+
+def default_coefficients(log2_points):
+    if SCRIPTS not in sys.path:
+        sys.path.insert(0, SCRIPTS)
+    import gen_coefficients
+    return gen_coefficients.stored_half(log2_points)
+
+
+def simulate(sizes, plan, pins):
+    """Runs every run of the plan through the chain; returns the two record streams."""
+    stats = {'spectra': 0, 'zero_filled_beats': 0, 'overrange_samples': 0,
+             'saturation_spectra': 0}
+    sk = backend.SkIntegrator(sizes.channels)
+    fb = backend.Filterbank(sizes.channels)
+    streams = [[], []]
+    last_reset = plan.resets[-1][0] if plan.resets else None
+    for run in plan.runs:
+        if last_reset is not None and run['start'] < last_reset:
+            # counters restart at the reset, and records of this run are not listed
+            saved = dict(stats)
+            flagged = sk.flagged_channels
+        fb.gain_table[:] = 0
+        fb.offset_table[:] = 0
+        for index, word in run['fb_table'].items():
+            fb.set_entry(index, word)
+        sk.records, fb.records = [], []
+        last_count = None
+        for spectrum in datapath.run_front(sizes, pins, run, run['coefficients'],
+                                           plan.time_base, stats):
+            if last_count is None or spectrum.tag['config_count'] != last_count:
+                sk.restart(spectrum)
+                fb.restart(spectrum)
+                last_count = spectrum.tag['config_count']
+            mask = sk.process(spectrum)
+            fb.process(spectrum, mask)
+        sk.end_segment()
+        fb.end_segment()
+        latency = sk_latency(sizes)
+        frame = sizes.frame_cycles
+        for ring, items in ((0, sk.records), (1, fb.records)):
+            for item in items:
+                item['start_cycle'] = run['start'] + item['start_spectrum'] * frame + latency + 20
+                item['end_cycle'] = (run['start'] + item['end_spectrum'] * frame + latency
+                                     + frame + 60)
+                streams[ring].append(item)
+        if last_reset is not None and run['start'] < last_reset:
+            stats.update(saved)
+            sk.flagged_channels = flagged
+    stats['flagged_channels'] = sk.flagged_channels
+    return streams, stats
+
+
+def run_case(case):
+    sizes = Sizes(case['log2_points'])
+    plan = control.plan(case, sizes)
+    cycles = plan.cycles
+    description = resolve_adc(case['adc'], plan, sizes)
+    x, y, valid = adc.build_stream(description, cycles, case['seed'])
+    streams, stats = simulate(sizes, plan, (x, y, valid))
+    if case.get('histogram_reads'):
+        # the expected bins are known only now, so the reads join a second pass
+        counts = [c for run in plan.runs for c in run.get('histogram_counts', [])]
+        case = dict(case)
+        case['timeline'] = list(case['timeline'])
+        for read_cycle, values in zip(case['histogram_reads'], counts):
+            case['timeline'] += regs.histogram_reads(read_cycle, values)
+        case['histogram_reads'] = []
+        plan = control.plan(case, sizes)
+        streams, stats = simulate(sizes, plan, (x, y, valid))
+    host = dict(case['host'])
+    if host['tail_policy'].startswith('hold_until_cycle'):
+        host['tail_policy'] = 'hold_until_cycle %d' % (int(host['tail_policy'].split()[1])
+                                                      + plan.offset)
+    latency = case['axi']['max_latency']
+    error_at = dma.error_time(streams, case['axi'].get('error_burst'))
+    reset_at = case['resets'][-1][0] + plan.offset if case['resets'] else None
+    result = Result()
+    stats['dropped'] = [0, 0]
+    result.records = [dma.assign(streams[ring], ring, host, cycles, latency, error_at,
+                                 reset_at, stats['dropped']) for ring in (0, 1)]
+    result.host = host
+    # the testbench watchdog must outlast the longest quiet stretch of the case
+    marks = sorted([e[0] for e in plan.timeline] + [item['end_cycle'] for stream in streams
+                                                     for item in stream] + [0, cycles])
+    quiet = max(b - a for a, b in zip(marks, marks[1:]))
+    result.watchdog = max(200000, quiet + 100000)
+    result.stats = plan.expected_stats(stats, result.records, streams, error_at is not None)
+    result.timeline = plan.timeline
+    result.pps = plan.pps
+    result.resets = [(cycle + plan.offset, length) for cycle, length in case['resets']]
+    result.plan = plan
+    result.cycles = cycles
+    result.adc_x, result.adc_y, result.adc_valid = x, y, valid
+    return result

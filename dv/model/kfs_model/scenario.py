@@ -1,0 +1,189 @@
+import importlib.util
+import os
+
+from . import regs
+
+DEFAULT_SIZE_LOG2 = 10
+
+
+class Scenario:
+    """Helper handed to scenario(p) in dv/tests/cases/<name>.py."""
+
+    def __init__(self):
+        self.log2_points = DEFAULT_SIZE_LOG2
+        self.seed_value = 1
+        self.components = []
+        self.valid_drops = []
+        self.timeline = []
+        self.pps_cycles = []
+        self.host = {
+            'ring0_base': 0x10000000, 'ring0_size': 0x100000,
+            'ring1_base': 0x20000000, 'ring1_size': 0x100000,
+            'tail_policy': 'follow',
+        }
+        self.axi = {'ready_low_percent': 40, 'max_latency': 768, 'error_burst': -1}
+        self.run_cycles = None
+        self.coefficients = 'default'
+        self.setup_cycles = 0
+        self.resets = []
+        self.shadow = dict(regs.RESET_CFG)
+        self.fb_entries = {}
+        self.histogram_reads = []
+
+    # SIZE AND SEED
+    def size(self, log2_points):
+        self.log2_points = log2_points
+
+    def seed(self, value):
+        self.seed_value = value
+
+    @property
+    def points(self):
+        return 1 << self.log2_points
+
+    @property
+    def frame_cycles(self):
+        return self.points // 8
+
+    # ADC STREAM
+    def noise(self, rms, pols='xy', **extra):
+        self.components.append(dict(kind='noise', rms=rms, pols=pols, **extra))
+
+    def tone(self, frequency, amplitude, pols='xy', phase=0.0, **extra):
+        self.components.append(dict(kind='tone', frequency=frequency, amplitude=amplitude,
+                                    pols=pols, phase=phase, **extra))
+
+    def square(self, amplitude, period_samples, pols='xy', **extra):
+        self.components.append(dict(kind='square', amplitude=amplitude,
+                                    period_samples=period_samples, pols=pols, **extra))
+
+    def constant(self, value, pols='xy', **extra):
+        self.components.append(dict(kind='constant', value=value, pols=pols, **extra))
+
+    def rfi(self, frequency, amplitude, start_cycle, on_cycles, period_cycles, pols='xy', **extra):
+        self.components.append(dict(kind='rfi', frequency=frequency, amplitude=amplitude,
+                                    start_cycle=start_cycle, on_cycles=on_cycles,
+                                    period_cycles=period_cycles, pols=pols, **extra))
+
+    def drop_valid(self, pol, cycle, length=1):
+        self.valid_drops.append(dict(pol=pol, cycle=cycle, length=length))
+
+    def drop_valid_in_spectrum(self, pol, spectrum, beat, length=1, run=0):
+        """Drops a lane valid from frame cycle beat of a spectrum of one run."""
+        self.valid_drops.append(dict(pol=pol, spectrum=spectrum, beat=beat, length=length,
+                                     run=run))
+
+    # REGISTER TIMELINE
+    def write(self, cycle, name_or_addr, data):
+        addr = regs.address(name_or_addr)
+        self.timeline.append((cycle, 'W', addr, data))
+
+    def read(self, cycle, name_or_addr, expected, mask=0xFFFFFFFF):
+        self.timeline.append((cycle, 'R', regs.address(name_or_addr), expected, mask))
+
+    def configure(self, cycle, **fields):
+        """Shadow register writes by kfs_cfg_t field name."""
+        for addr, data in regs.shadow_writes(fields, self.shadow):
+            self.timeline.append((cycle, 'W', addr, data))
+
+    def live(self, cycle, **fields):
+        for addr, data in regs.live_writes(fields):
+            self.timeline.append((cycle, 'W', addr, data))
+
+    def fb_table(self, gain, offset=0, entries=None):
+        """Loads every gain and offset entry before the run starts."""
+        count = self.points // 2 if entries is None else entries
+        for index in range(count):
+            g = gain(index) if callable(gain) else gain
+            f = offset(index) if callable(offset) else offset
+            self.fb_entries[index] = (g & 0x7FFF) | ((f & 0xFF) << 16)
+
+    def start(self, cycle):
+        for addr, data in regs.start_writes():
+            self.timeline.append((cycle, 'W', addr, data))
+
+    def stop(self, cycle):
+        for addr, data in regs.stop_writes():
+            self.timeline.append((cycle, 'W', addr, data))
+
+    def arm(self, cycle, spectrum, **fields):
+        """Shadow writes, commit spectrum and arm, all from one cycle."""
+        for addr, data in regs.shadow_writes(fields, self.shadow) + regs.arm_writes(spectrum):
+            self.timeline.append((cycle, 'W', addr, data))
+
+    def at_spectrum(self, spectrum, offset, kind, *args, **fields):
+        """Timeline entry placed offset cycles after the pin beat of sample 0 of a
+        spectrum of run fields['run'] (default the first run). kind is 'W', 'R',
+        'stop', 'arm' (args: spectrum A) or 'configure'."""
+        if kind in ('arm', 'configure'):
+            # shadow values are tracked in timeline order
+            fields = dict(fields)
+            run = fields.pop('run', 0)
+            packed = regs.shadow_writes(fields, self.shadow)
+            fields = {'run': run, 'packed': packed}
+        self.timeline.append(('at_spectrum', spectrum, offset, kind, args, fields))
+
+    def histogram(self, cycle, beats, read_cycle):
+        """Starts a histogram program of some beats and reads all 512 bins later."""
+        self.write(cycle - 4, 'HISTOGRAM_CYCLES', beats)
+        self.write(cycle, 'HISTOGRAM_CONTROL', 1)
+        self.histogram_reads.append(read_cycle)
+
+    def pps(self, cycle):
+        self.pps_cycles.append(cycle)
+
+    def reset(self, cycle, length=16):
+        self.resets.append((cycle, length))
+
+    # HOST AND AXI
+    def ring(self, ring, base=None, size=None, tail_policy=None):
+        if base is not None:
+            self.host['ring%d_base' % ring] = base
+        if size is not None:
+            self.host['ring%d_size' % ring] = size
+        if tail_policy is not None:
+            self.host['tail_policy'] = tail_policy
+
+    def disable_rings(self):
+        """Leaves both rings disabled, for runs that only feed the monitors."""
+        self.host['rings_enabled'] = False
+
+    def axi_slave(self, ready_low_percent=None, max_latency=None, error_burst=None):
+        if ready_low_percent is not None:
+            self.axi['ready_low_percent'] = ready_low_percent
+        if max_latency is not None:
+            self.axi['max_latency'] = max_latency
+        if error_burst is not None:
+            self.axi['error_burst'] = error_burst
+
+    def run(self, cycles):
+        self.run_cycles = cycles
+
+    def build(self):
+        return {
+            'log2_points': self.log2_points,
+            'seed': self.seed_value,
+            'adc': {'components': self.components, 'valid_drops': self.valid_drops},
+            'timeline': list(self.timeline),
+            'pps': list(self.pps_cycles),
+            'resets': list(self.resets),
+            'host': dict(self.host),
+            'axi': dict(self.axi),
+            'cycles': self.run_cycles,
+            'coefficients': self.coefficients,
+            'fb_table': dict(self.fb_entries),
+            'setup_cycles': self.setup_cycles,
+            'histogram_reads': list(self.histogram_reads),
+        }
+
+
+def case_path(name):
+    here = os.path.dirname(os.path.abspath(__file__))
+    return os.path.normpath(os.path.join(here, '..', '..', 'tests', 'cases', name + '.py'))
+
+
+def load(name):
+    spec = importlib.util.spec_from_file_location('kfs_case_' + name, case_path(name))
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.scenario(Scenario())

@@ -1,0 +1,472 @@
+#!/usr/bin/env python3
+import os
+import sys
+import traceback
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, '..'))
+sys.path.insert(0, os.path.join(HERE, '..', '..', '..', 'scripts'))
+
+import gen_coefficients  # noqa: E402
+from kfs_model import (backend, config, direct, fft, floatref, ingress, pfb, records,  # noqa: E402
+                       separate, sk_math, stokes, twiddle)
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+def check(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+# TWIDDLE
+@test
+def twiddle_within_one_lsb():
+    for size in range(10, 18):
+        re, im = twiddle.table(size)
+        k = np.arange(1 << size)
+        angle = 2 * np.pi * k / (1 << size)
+        check(np.abs(re - 32768 * np.cos(angle)).max() <= 1.0, 'cos beyond 1 LSB at %d' % size)
+        check(np.abs(im + 32768 * np.sin(angle)).max() <= 1.0, 'sin beyond 1 LSB at %d' % size)
+        check(re[0] == 32767 and im[0] == 0, 'clamp at +1.0')
+        check(np.abs(re).max() <= 32767 and np.abs(im).max() <= 32767, 'range')
+
+
+# FFT
+@test
+def fft_against_numpy():
+    rng = np.random.default_rng(3)
+    for size in (10, 11, 12, 13):
+        points = 1 << size
+        xr = np.round(rng.standard_normal(points) * 8500).astype(np.int64)
+        xi = np.round(rng.standard_normal(points) * 8500).astype(np.int64)
+        re, im, saturated = fft.transform(xr, xi, size, config.DEFAULT_FFT_SHIFT)
+        shifts = bin(config.DEFAULT_FFT_SHIFT & (points - 1)).count('1')
+        reference = np.fft.fft(xr + 1j * xi) / 2 ** shifts
+        error = floatref.normalized_error_db(np.concatenate([re, im]),
+                                             np.concatenate([reference.real, reference.imag]))
+        check(error < -70, 'FFT error %.1f dB at %d' % (error, size))
+        check(not saturated.any(), 'unexpected saturation')
+
+
+@test
+def fft_tone_bins():
+    for size in (10, 11):
+        points = 1 << size
+        for k in (0, 1, 37, points // 2, points - 1):
+            n = np.arange(points)
+            xr = np.round(20000 * np.cos(2 * np.pi * k * n / points)).astype(np.int64)
+            xi = np.round(20000 * np.sin(2 * np.pi * k * n / points)).astype(np.int64)
+            re, im, _ = fft.transform(xr, xi, size, 0x1FFFF)
+            power = re.astype(float) ** 2 + im.astype(float) ** 2
+            check(int(np.argmax(power)) == k, 'tone %d lands in bin %d' % (k, np.argmax(power)))
+
+
+@test
+def fft_square_wave_saturates_symmetric():
+    size = 10
+    points = 1 << size
+    square = np.where((np.arange(points) // 64) % 2 == 0, 131071, -131071)
+    re, im, saturated = fft.transform(square, square, size, 0)
+    check(saturated.any(), 'full-scale square wave must saturate with no shifts')
+    check(re.min() >= -131071 and im.min() >= -131071, 'saturation must be symmetric')
+
+
+# PFB
+@test
+def pfb_against_float():
+    size = 10
+    points = 1 << size
+    rng = np.random.default_rng(4)
+    frames = rng.integers(-128, 128, (8, points))
+    coefficients = gen_coefficients.stored_half(size)
+    out = pfb.filter_frames(frames, coefficients)
+    full = np.concatenate([coefficients, coefficients[::-1]]).astype(float) / 2 ** 17
+    reference = floatref.pfb(frames.astype(float), full) * 2 ** 9
+    check(np.abs(out - reference).max() <= 0.5 + 1e-9, 'PFB rounding beyond half an LSB')
+    # SciPy's window uses 0.14128 for the third term, so allow its 2^-16 difference
+    proto = floatref.prototype(size) * 2 ** 17
+    stored = np.concatenate([coefficients, coefficients[::-1]])
+    check(np.abs(stored - np.clip(proto, -131071, 131071)).max() <= 2.5,
+          'coefficients differ from the SciPy prototype')
+    check(np.array_equal(stored, stored[::-1]), 'prototype symmetry')
+
+
+@test
+def pfb_warm_up_and_order():
+    size = 10
+    points = 1 << size
+    frames = np.zeros((5, points), dtype=np.int64)
+    frames[4, 5] = 100
+    coefficients = np.arange(2 * points) % 1000
+    out = pfb.filter_frames(frames, coefficients)
+    check(out.shape == (2, points), 'spectra 3 and 4 only')
+    full = np.concatenate([coefficients, coefficients[::-1]])
+    expect = (full[3 * points + 5] * 100 + 128) >> 8
+    check(out[1, 5] == expect, 'tap 3 applies to the newest frame')
+
+
+# SEPARATION
+@test
+def separation_rounding_rules():
+    points = 16
+    z_re = np.zeros(points, dtype=np.int64)
+    z_im = np.zeros(points, dtype=np.int64)
+    z_re[1], z_re[points - 1] = 2, 1     # x.re sum 3 -> 2
+    z_re[2], z_re[points - 2] = 3, 2     # 5 -> 2
+    z_re[3], z_re[points - 3] = -2, -1   # -3 -> -2
+    z_re[4], z_re[points - 4] = -1, 0    # -1 -> 0
+    z_re[0], z_im[0] = 7, -9
+    xr, xi, yr, yi = separate.separate(z_re, z_im)
+    check(list(xr[1:5]) == [2, 2, -2, 0], 'round half to even %s' % list(xr[1:5]))
+    check((xr[0], xi[0], yr[0], yi[0]) == (7, 0, -9, 0), 'bin 0 is its own partner')
+
+
+@test
+def separation_matches_two_real_transforms():
+    size = 10
+    points = 1 << size
+    rng = np.random.default_rng(5)
+    a = np.round(rng.standard_normal(points) * 8500).astype(np.int64)
+    b = np.round(rng.standard_normal(points) * 8500).astype(np.int64)
+    re, im, _ = fft.transform(a, b, size, config.DEFAULT_FFT_SHIFT)
+    xr, xi, yr, yi = separate.separate(re, im)
+    fa = np.fft.fft(a)[:points // 2] / 2 ** 5
+    fb = np.fft.fft(b)[:points // 2] / 2 ** 5
+    check(floatref.normalized_error_db(np.concatenate([xr, xi]), np.concatenate([fa.real, fa.imag])) < -60, 'X')
+    check(floatref.normalized_error_db(np.concatenate([yr, yi]), np.concatenate([fb.real, fb.imag])) < -60, 'Y')
+
+
+@test
+def separation_x_only_tone():
+    size = 12
+    points = 1 << size
+    n = np.arange(points * 5)
+    x = np.clip(np.round(100 * np.cos(2 * np.pi * 0.1 * n)), -128, 127)
+    y = np.zeros_like(x)
+    cfg = config.make(fft_shift=0x1FFFF)
+    _, parts, overflow = direct.front(size, x, y, cfg, gen_coefficients.stored_half(size),
+                                      keep_separated=True)
+    check(not overflow.any(), 'tone must not clip in the FFT')
+    xr, xi, yr, yi = (np.asarray(p, dtype=float) for p in parts[-1])
+    channel = int(round(0.1 * points))
+    ratio = 10 * np.log10((yr[channel] ** 2 + yi[channel] ** 2 + 1e-30) /
+                          (xr[channel] ** 2 + xi[channel] ** 2))
+    check(ratio < -80, 'Y at the tone channel only %.1f dB down' % ratio)
+
+
+# STOKES
+@test
+def stokes_rounding_and_saturation():
+    values, count = stokes.stokes(np.array([1, 300]), np.array([0, 300]), np.array([-3, 300]),
+                                  np.array([0, -300]), 1)
+    # channel 0: xx = 1 -> (1+1)>>1 = 1, xy_re = -3 -> -1 (floor of -1)
+    check(values[0, 0] == 1 and values[0, 2] == -1, 'rounding %s' % values[0])
+    check(values[1, 0] == 65535 and count == 1, 'saturation')
+
+
+# INGRESS
+@test
+def lfsr_matches_direct_steps():
+    beats = 5
+    u = ingress.lfsr_bytes(beats)
+    for k in (0, 7, 15):
+        state = (19088743 * (k + 1)) % (1 << 31)
+        for beat in range(beats):
+            for _ in range(8):
+                state = ((state << 1) | (((state >> 30) ^ (state >> 27)) & 1)) % (1 << 31)
+            low = state & 0xFF
+            check(u[beat, k] == (low - 256 if low >= 128 else low), 'LFSR %d beat %d' % (k, beat))
+
+
+@test
+def source_tone_is_symmetric():
+    beats = 64
+    step = 1 << 26  # 64 samples per turn
+    params = (np.full(beats, step), np.full(beats, 100), np.zeros(beats, dtype=np.int64))
+    sx, sy = ingress.source_samples(beats, params)
+    check(np.array_equal(sx, sy), 'X and Y carry the same tone without noise')
+    samples = sx.reshape(-1)
+    check(abs(samples.max() - 100) <= 1 and abs(samples.min() + 100) <= 1, 'amplitude')
+    check(abs(int(samples[:64].sum())) <= 2, 'tone is symmetric')
+
+
+@test
+def diode_transitions():
+    cfg = config.make(diode_enable=1, diode_period=10, diode_on=4, diode_settle=1)
+    on, transition = ingress.diode_states(30, [(0, cfg)])
+    check(list(on[:10]) == [True] * 4 + [False] * 6, 'on pattern')
+    check(list(np.nonzero(transition)[0][:8]) == [0, 1, 2, 3, 4, 5, 6, 7], 'transitions at 0 and 4')
+
+
+# SK
+@test
+def kurtosis_test_exact():
+    rng = np.random.default_rng(6)
+    m, shift, t_lo, t_hi = 64, 10, 6190, 12181
+    s1 = rng.integers(1, 1 << 24, 4000)
+    s2 = rng.integers(0, 1 << 28, 4000)
+    flags = sk_math.flag_polarization(s1, s2, m, shift, t_lo, t_hi)
+    for a, b, f in zip(s1, s2, flags):
+        a, b = int(a), int(b)
+        e = a.bit_length() - 16
+        mantissa = a >> e if e > 0 else a << -e
+        q = (mantissa * mantissa) >> 16
+        left = m * b * 2 ** (shift + 12 + 32)
+        right = q * 2 ** (16 + 2 * e + 32)
+        expect = left > t_hi * right or left < t_lo * right
+        check(bool(f) == expect, 'flag of S1 %d S2 %d' % (a, b))
+    check(not sk_math.flag_polarization(np.array([0]), np.array([5]), m, shift, t_lo, t_hi)[0],
+          'S1 = 0 never flags')
+    open_flags = sk_math.flag_polarization(s1, s2, m, shift, 0, 65535)
+    check(not open_flags.any(), 'open thresholds never flag')
+
+
+@test
+def sk_integrator_count_invariant():
+    channels = 512
+    unit = backend.SkIntegrator(channels)
+    cfg = config.make(sk_m=16, integ_length=64, sk_t_lo=3000, sk_t_hi=20000)
+    rng = np.random.default_rng(7)
+    for s in range(3, 3 + 64 * 4):
+        values = np.zeros((channels, 4), dtype=np.int64)
+        values[:, 0] = rng.exponential(500, channels).astype(np.int64)
+        values[:, 1] = rng.exponential(500, channels).astype(np.int64)
+        values[:, 3] = 1
+        taint = s in (70, 71)
+        spectrum = backend.Spectrum(s, {'spectrum': s, 'pps_count': 0, 'sample_offset': 0,
+                                        'config_count': 1, 'diode_on': False},
+                                    {'zero_filled': taint, 'diode_transition': False,
+                                     'fft_overflow': False, 'saturation_count': 0},
+                                    values, cfg, 0)
+        if s == 3:
+            unit.restart(spectrum)
+        unit.process(spectrum)
+    check(len(unit.records) >= 2, 'records made')
+    for record in unit.records:
+        payload = np.frombuffer(record['payload'], dtype=np.uint8).reshape(channels, 18)
+        im = payload[:, 12:16].copy().view(np.int32).reshape(-1)
+        flags = payload[:, 16:18].copy().view(np.uint16).reshape(-1)
+        blanked = [(w >> 17) for w in record['header']['block_words']]
+        blanked_per_channel = np.repeat(blanked, channels // 16)
+        check(np.array_equal(im, 64 - 16 * (flags + blanked_per_channel)), 'count invariant')
+    check(unit.records[0]['first_spectrum'] == 3, 'first record base is the restart spectrum')
+
+
+# RECORDS
+@test
+def header_layout():
+    data = records.make_record(records.TYPE_INTEGRATOR, {'first_spectrum': 0x123456789AB}, b'\0' * 16)
+    check(len(data) == 144, 'length')
+    check(data[0] == 0 and data[1] == 1 and data[2:4] == bytes([0x46, 0x4B]), 'word 0')
+    check(int.from_bytes(data[4:8], 'little') == 144, 'length word')
+    check(int.from_bytes(data[8:12], 'little') == 0x456789AB, 'spectrum low word')
+    fields = records.unpack_header(data)
+    check(fields['first_spectrum_hi'] == 0x123, 'spectrum high half')
+
+
+@test
+def filterbank_packing():
+    values = np.arange(40) % 4
+    packed = backend.pack_values(values, 2)
+    check(len(packed) == 16, 'one beat')
+    check(packed[0] == (0 | 1 << 2 | 2 << 4 | 3 << 6), 'channel 0 in the lowest bits')
+
+
+# SCHEDULE, FILTERBANK AND CONTROL
+def _spectrum(number, values, cfg, config_count=1, zero_filled=False):
+    return backend.Spectrum(number, {'spectrum': number, 'pps_count': 0, 'sample_offset': 0,
+                                     'config_count': config_count, 'diode_on': False},
+                            {'zero_filled': zero_filled, 'diode_transition': False,
+                             'fft_overflow': False, 'saturation_count': 0}, values, cfg, 0)
+
+
+@test
+def schedule_restart_aborts_open_record():
+    channels = 512
+    unit = backend.SkIntegrator(channels)
+    cfg = config.make(sk_m=16, integ_length=64)
+    values = np.ones((channels, 4), dtype=np.int64)
+    # record 0 (base 3) closes at spectrum 143; a restart at 100 leaves record 0 open
+    for s in range(3, 100):
+        spectrum = _spectrum(s, values, cfg)
+        if s == 3:
+            unit.restart(spectrum)
+        unit.process(spectrum)
+    new_cfg = config.make(sk_m=32, integ_length=128)
+    for s in range(100, 400):
+        spectrum = _spectrum(s, values, new_cfg, config_count=2)
+        if s == 100:
+            unit.restart(spectrum)
+        unit.process(spectrum)
+    kinds = [(r['kind'], r['first_spectrum']) for r in unit.records]
+    check(kinds[0] == ('abort', 3), 'record 0 aborted at the restart: %s' % kinds[:3])
+    bases = [b for k, b in kinds if k == 'record']
+    check(bases == [100], 'record of the new set at 100 only (228 closes at 508): %s' % bases)
+    record = [r for r in unit.records if r['kind'] == 'record'][0]
+    check(record['header']['spectra'] == 128 and record['header']['flags']['restart'],
+          'header of the first record after the restart')
+    payload = np.frombuffer(record['payload'], dtype=np.uint8).reshape(channels, 18)
+    xx = payload[:, 0:4].copy().view(np.uint32).reshape(-1)
+    check(np.all(xx == 128), 'every channel integrates exactly L spectra')
+
+
+@test
+def mask_reaches_filterbank_after_first_release():
+    channels = 512
+    unit = backend.SkIntegrator(channels)
+    cfg = config.make(sk_m=16, integ_length=64, sk_t_lo=0, sk_t_hi=4200)
+    rng = np.random.default_rng(9)
+    masks = {}
+    for s in range(3, 40):
+        values = np.zeros((channels, 4), dtype=np.int64)
+        values[:, 0] = rng.exponential(500, channels).astype(np.int64)
+        values[:, 1] = 500
+        values[0, 0] = 60000 if s % 5 == 0 else 10  # bursty channel 0
+        spectrum = _spectrum(s, values, cfg)
+        if s == 3:
+            unit.restart(spectrum)
+        masks[s] = unit.process(spectrum)
+    check(not masks[18].any(), 'no mask before the first release of block 0')
+    check(masks[19][0], 'bursty channel masked from the release pass at spectrum 19')
+    check(not masks[19][channels // 16:].any(), 'other blocks still in lead-in or unreleased')
+
+
+@test
+def filterbank_arithmetic():
+    channels = 512
+    fb = backend.Filterbank(channels)
+    for index in range(channels):
+        fb.set_entry(index, 3 | (((-2) & 0xFF) << 16))
+    cfg = config.make(fb_enable=1, fb_channel_log2=1, fb_time_sum=2, fb_bits=1, fb_shift=4)
+    values = np.zeros((channels, 4), dtype=np.int64)
+    values[:, 0] = np.arange(channels) % 7
+    values[:, 1] = 3
+    mask = np.zeros(channels, dtype=bool)
+    mask[1] = True
+    for s in (3, 4, 5):
+        spectrum = _spectrum(s, values, cfg)
+        if s == 3:
+            fb.restart(spectrum)
+        fb.process(spectrum, mask)
+    check(len(fb.records) == 1, 'one record per S spectra')
+    record = fb.records[0]
+    power = values[:, 0] + values[:, 1]
+    power[1] = 0
+    u = (power.reshape(-1, 2).sum(axis=1) + 1) >> 1
+    expect = np.clip(((2 * u * 3 + 8) >> 4) - 2, 0, 15)
+    got = np.frombuffer(record['payload'], dtype=np.uint8)
+    unpacked = np.stack([got & 15, got >> 4], axis=1).reshape(-1)[:channels // 2]
+    check(np.array_equal(unpacked, expect), 'filterbank output values')
+    check(record['header']['masked_channels'] == 2, 'masked channels counted per spectrum')
+    check(record['header']['format'] == (1 << 8) | (1 << 2) | 1, 'format word')
+
+
+@test
+def pps_time_base():
+    from kfs_model import control
+    period = 1000
+    edges = list(range(100, 10000, period))
+    base = control.TimeBase(edges, [(5, period)], 2)
+    # edge 101 is the reference, 1101 the first good edge, 2101 the second and accepted
+    check(base.accepted[0] == (2101, 1, 5), 'second good edge is the first accepted')
+    count, offset = base(2101 + 2500)
+    check((count, offset) == (3, 8 * 500), 'count and offset at a later beat')
+
+
+@test
+def control_start_stop_and_late_arm():
+    from kfs_model import control, regs, scenario
+    from kfs_model.common import Sizes
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.start(100)
+    p.at_spectrum(20, 10, 'arm', 10, sk_m=32)
+    p.at_spectrum(30, 10, 'arm', 40, sk_m=16)
+    p.at_spectrum(50, 5, 'stop')
+    p.run(100 + 60 * 128)
+    case = p.build()
+    plan = control.plan(case, Sizes(10))
+    run = plan.runs[0]
+    check(run['spectra'] == 51, 'stop ends the run after spectrum 50: %d' % run['spectra'])
+    arms = [e for e in plan.events if e[0] == 'arm']
+    check(arms[0][3] == 'late' and arms[1][3] == 'taken', 'arm outcomes %s' % arms)
+    check([c[0] for c in run['configs']] == [0, 40], 'commit at spectrum 40')
+    start = [e for e in plan.events if e[0] == 'start'][0]
+    check(start[2] == start[1] + regs.START_LATENCY, 'sample 0 is the pin beat after the access')
+
+
+@test
+def case_files_round_trip():
+    import subprocess
+    import tempfile
+    out = tempfile.mkdtemp(prefix='kfs_case_')
+    subprocess.check_call([sys.executable, os.path.join(HERE, '..', 'gen_case.py'),
+                           'white_noise', out], stdout=subprocess.DEVNULL)
+    config_lines = dict(line.strip().split('=', 1) for line in open(os.path.join(out, 'tb.cfg')))
+    cycles = int(config_lines['cycles'])
+    with open(os.path.join(out, 'adc.hex')) as f:
+        lines = f.readlines()
+    check(len(lines) == cycles, 'one ADC line per cycle')
+    check(all(len(line.split()) == 3 for line in lines[:100]), 'ADC line format')
+    for ring in (0, 1):
+        text = open(os.path.join(out, 'expected_ring%d.txt' % ring)).read().split('\n')
+        index = 0
+        records_seen = 0
+        while index < len(text) and text[index]:
+            _, first, length, flag = text[index].split()
+            beats = int(length) // 16
+            data = b''.join(int(line, 16).to_bytes(16, 'little')
+                            for line in text[index + 1:index + 1 + beats])
+            fields = records.unpack_header(data)
+            check(fields['magic'] == 0x4B46 and fields['record_type'] == ring, 'header word 0')
+            check(fields['length'] == int(length), 'length field')
+            check(fields['first_spectrum_lo'] == int(first, 16), 'first spectrum')
+            check(flag in ('must', 'may'), 'flag')
+            index += 1 + beats
+            records_seen += 1
+        check(records_seen > 0, 'ring %d has records' % ring)
+
+
+# FLOAT64 TARGET AT REDUCED SIZE
+@test
+def white_noise_error_reduced_size():
+    size = 10
+    points = 1 << size
+    rng = np.random.default_rng(8)
+    x = np.clip(np.round(rng.standard_normal(points * 12) * 20), -128, 127)
+    y = np.clip(np.round(rng.standard_normal(points * 12) * 20), -128, 127)
+    cfg = config.make(stokes_shift=17)
+    powers, _, _ = direct.front(size, x, y, cfg, gen_coefficients.stored_half(size))
+    vx, vy = floatref.channels(floatref.frames_of(x, points), floatref.frames_of(y, points),
+                               floatref.prototype(size))
+    reference = floatref.stokes(vx, vy) * floatref.power_scale(size, cfg['fft_shift'], 17)
+    for s in range(powers.shape[0]):
+        error = floatref.normalized_error_db(powers[s, :, 0], reference[s, :, 0])
+        check(error < -60, 'spectrum %d error %.1f dB' % (s, error))
+
+
+def main():
+    failures = 0
+    for function in TESTS:
+        try:
+            function()
+            print('PASS %s' % function.__name__)
+        except Exception:
+            failures += 1
+            print('FAIL %s' % function.__name__)
+            traceback.print_exc()
+    print('%d of %d model tests passed' % (len(TESTS) - failures, len(TESTS)))
+    print('FAIL' if failures else 'PASS')
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,11 @@
+def scenario(p):
+    p.size(10)
+    p.seed(109)
+    p.noise(rms=20)
+    p.configure(0, integ_length=64, sk_m=16)
+    p.start(100)
+    p.drop_valid_in_spectrum('x', 40, 2, length=3)
+    p.drop_valid_in_spectrum('y', 100, p.frame_cycles - 2, length=1)
+    p.at_spectrum(300, 40, 'stop')
+    p.run(100 + 330 * p.frame_cycles)
+    return p.build()
