@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test mutants model clean
+.PHONY: ci lint elab test mutants formal model synth coverage clean
 
 ci: lint elab test mutants
 
@@ -20,6 +20,15 @@ mutants:
 
 model:
 	python3 dv/model/targets.py
+
+synth:
+	status=0; syn/run_synth.sh || status=1; python3 syn/report.py || status=1; exit $$status
+
+coverage:
+	scripts/coverage.sh
+
+formal:
+	formal/run.sh
 
 clean:
 	rm -rf build

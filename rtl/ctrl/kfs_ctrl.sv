@@ -475,7 +475,7 @@ module kfs_ctrl
   logic access_error;
   logic write_enable;
 
-  assign table_path = table_hit & table_data & ~strobe_error;
+  assign table_path = table_hit & table_data & ~strobe_error & (address[1:0] == 2'b00);
 
   always_comb begin
     access_error = ~mapped;

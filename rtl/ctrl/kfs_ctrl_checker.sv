@@ -35,6 +35,9 @@ module kfs_ctrl_checker
   a_pready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready);
 
+  a_pready_low_after_release :
+  assert property (@(posedge clk) !$past(rst_n) |-> !apb_pready);
+
   // APB SEQUENCE
   a_enable_needs_select :
   assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
@@ -72,6 +75,163 @@ module kfs_ctrl_checker
 
   a_arm_needs_no_pending :
   assert property (@(posedge clk) disable iff (!rst_n) arm_accept |-> !commit_pending);
+
+  // PORTS BY UPWARD REFERENCE
+  // The testbench bind connects only the ports above, so the twins of the
+  // formal properties reach the rest of the bound kfs_ctrl by name.
+  logic                      ingress_running;
+  logic                      chain_idle;
+  logic                      take;
+  logic                      commit_complete;
+  logic [CONFIG_COUNT_W-1:0] ingress_config_count;
+  logic [CONFIG_COUNT_W-1:0] filterbank_config_count;
+  logic [    SPECTRUM_W-1:0] commit_spectrum;
+  logic [               3:0] apb_pstrb;
+
+  assign ingress_running         = kfs_ctrl.ingress_ctrl_running;
+  assign chain_idle              = !kfs_ctrl.chain_busy && !kfs_ctrl.ingress_ctrl_running;
+  assign take                    = commit_armed && kfs_ctrl.ingress_ctrl_commit_taken;
+  assign commit_complete         = kfs_ctrl.commit_complete;
+  assign ingress_config_count    = kfs_ctrl.ingress_ctrl_config_count;
+  assign filterbank_config_count = kfs_ctrl.filterbank_ctrl_config_count;
+  assign commit_spectrum         = kfs_ctrl.ctrl_ingress_commit_spectrum;
+  assign apb_pstrb               = kfs_ctrl.apb_pstrb;
+
+  // DECODE AND TRACKING
+  logic                      access;
+  logic                      shadow_address;
+  logic                      table_data_address;
+  logic                      bank_tracks;
+  logic                      released;  // reset released before this cycle
+  logic                      take_seen;  // a take since the last accepted arm
+  logic                      done_seen;  // a completion since the last accepted arm
+  logic                      take_delay;
+  logic                      pending_before;
+  logic                      complete_before;
+  logic                      cancel;  // pending fell in the cycle before without a completion
+  logic [               1:0] open_commits;  // accepted arms not yet completed, cancels a cycle late
+  logic                      target_valid;
+  logic [CONFIG_COUNT_W-1:0] target;
+
+  assign access = apb_psel && apb_penable;
+  assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0134) && (apb_paddr[1:0] == 2'b00);
+  assign table_data_address = (apb_paddr[15:5] == 11'h030) && (apb_paddr[4:3] != 2'd3) && apb_paddr[2]
+                            && !(apb_pwrite && (apb_pstrb != 4'hF));
+  assign bank_tracks = !run_active && chain_idle && !start;
+  assign cancel = pending_before && !commit_pending && !complete_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released        <= 1'b0;
+      take_seen       <= 1'b0;
+      done_seen       <= 1'b0;
+      take_delay      <= 1'b0;
+      pending_before  <= 1'b0;
+      complete_before <= 1'b0;
+      open_commits    <= '0;
+      target_valid    <= 1'b0;
+      target          <= '0;
+    end else begin
+      released        <= 1'b1;
+      take_delay      <= take;
+      pending_before  <= commit_pending;
+      complete_before <= commit_complete;
+      open_commits    <= open_commits + 2'(arm_accept) - 2'(commit_complete) - 2'(cancel);
+      if (arm_accept) begin
+        take_seen <= 1'b0;
+        done_seen <= 1'b0;
+      end else begin
+        if (take) begin
+          take_seen <= 1'b1;
+        end
+        if (commit_complete) begin
+          done_seen <= 1'b1;
+        end
+      end
+      if (commit_complete || arm_accept) begin
+        target_valid <= 1'b0;
+      end else if (take_delay) begin
+        target_valid <= 1'b1;
+        target       <= ingress_config_count;
+      end
+    end
+  end
+
+  // FORMAL TWINS: PROGRESS
+  a_register_access_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && released && !table_data_address |-> apb_pready);
+
+  a_misaligned_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && apb_pready && (apb_paddr[1:0] != 2'b00) |-> apb_pslverr);
+
+  a_table_request_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && !apb_pready && released |=> table_req.valid || apb_pready);
+
+  a_answer_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && table_answer |=> apb_pready);
+
+  // FORMAL TWINS: COMMITTED BANK
+  a_bank_matches_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending |-> cfg == shadow);
+
+  a_cfg_frozen_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending |=> $stable(cfg));
+
+  a_cfg_frozen_while_ingress_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_running && !arm_accept |=> $stable(
+      cfg
+  ));
+
+  a_cfg_changes_at_arm_or_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !arm_accept && !bank_tracks |=> $stable(
+      cfg
+  ));
+
+  a_cfg_follows_shadow_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_tracks |=> cfg == shadow);
+
+  a_cfg_loaded_at_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_accept |=> cfg == $past(shadow));
+
+  // FORMAL TWINS: SHADOWS
+  a_shadow_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && apb_pready && apb_pwrite && commit_pending && shadow_address |-> apb_pslverr);
+
+  a_armed_spectrum_held :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_pending |=> $stable(commit_spectrum));
+
+  // FORMAL TWINS: TAKE, CANCEL, COMPLETION
+  a_taken_means_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_taken |-> commit_pending);
+
+  a_take_ends_arming :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !commit_armed && commit_taken && commit_pending);
+
+  a_taken_not_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_pending && !commit_complete && (commit_taken || take) |=> commit_pending && commit_taken);
+
+  a_cancel_needs_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_pending && !commit_complete |=> commit_pending || stop);
+
+  a_completion_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_complete == (commit_taken
+                        && ((target_valid && (filterbank_config_count == target)) || chain_idle)));
+
+  a_done_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_complete |-> take_seen);
+
+  a_done_once_per_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_complete |-> !done_seen);
+
+  a_open_commit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_commits - 2'(cancel)) == 2'(commit_pending));
 
   // RUN PULSES
   a_start_single :

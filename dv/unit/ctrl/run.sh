@@ -5,7 +5,7 @@ BUILD="$ROOT/build/ctrl"
 mkdir -p "$BUILD"
 cd "$BUILD"
 
-verilator --binary --timing --assert -Wall -j 2 \
+verilator --binary --timing --assert -Wall -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user -Wno-UNOPTFLAT} \
   --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --top-module tb_kfs_ctrl -Mdir obj_tb \
   "$ROOT/dv/unit/ctrl/waivers.vlt" \
@@ -21,7 +21,7 @@ verilator --binary --timing --assert -Wall -j 2 \
 
 status=0
 for seed in 1 7 42; do
-  ./obj_tb/Vtb_kfs_ctrl +verilator+rand+reset+2 +verilator+seed+$seed > "run_$seed.log" 2>&1 || status=1
+  ./obj_tb/Vtb_kfs_ctrl +verilator+rand+reset+2 +verilator+seed+$seed ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/ctrl_$seed.dat} > "run_$seed.log" 2>&1 || status=1
   grep -E "^(PASS|FAIL)" "run_$seed.log" || echo "FAIL seed $seed: no verdict"
   grep -q "^PASS" "run_$seed.log" || status=1
 done

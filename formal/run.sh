@@ -1,0 +1,43 @@
+#!/bin/sh
+# Runs every SymbiYosys job under formal/ and fails unless every task ends as its job expects.
+set -u
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+BUILD="$ROOT/build/formal"
+export TMPDIR=/tmp
+mkdir -p "$BUILD"
+
+status=0
+for job in "$ROOT"/formal/*/*.sby; do
+  name=$(basename "$job" .sby)
+  rm -rf "$BUILD/$name" "$BUILD/$name"_*
+
+  # sby reads [files] relative to the directory it is started in
+  (cd "$(dirname "$job")" && timeout 900 sby -f -j 2 --prefix "$BUILD/$name" "$(basename "$job")") \
+    > "$BUILD/$name.log" 2>&1
+  rc=$?
+
+  # A task passes when sby reports rc=0, which is PASS unless the job sets
+  # "expect". A task killed by the timeout has no DONE line.
+  tasks=$(awk '/^\[/ { inside = ($0 == "[tasks]"); next } inside && NF { print $1 }' "$job")
+  [ -n "$tasks" ] || tasks="-"
+  for task in $tasks; do
+    if [ "$task" = "-" ]; then
+      workdir="$BUILD/$name"
+    else
+      workdir="$BUILD/${name}_$task"
+    fi
+    done_line=$(grep -F "[$workdir] DONE" "$BUILD/$name.log" | tail -n 1)
+    verdict=$(echo "$done_line" | sed -n 's/.*DONE (\([A-Z]*\), rc=\([0-9]*\)).*/\1 \2/p')
+    case "$verdict" in
+      *" 0") echo "PASS $name $task (${verdict% *})" ;;
+      "") echo "FAIL $name $task (no result)"; status=1 ;;
+      *) echo "FAIL $name $task (${verdict% *})"; status=1 ;;
+    esac
+  done
+
+  if [ "$rc" -ne 0 ]; then
+    echo "FAIL $name: sby exit $rc, see $BUILD/$name.log"
+    status=1
+  fi
+done
+exit $status
