@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# Builds the top-level testbench once per size: build.sh <log2_points> [rtl|selftest]
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+log2=${1:-10}
+mode=${2:-rtl}
+units="ingress pfb fft separate stokes sk integrator filterbank dma ctrl"
+out=$root/build/top/obj_${mode}_${log2}
+mkdir -p "$out"
+cd "$root"
+
+# Design files
+design=()
+defines=()
+if [ "$mode" = selftest ]; then
+  design=(rtl/common/kfs_pkg.sv dv/tb/kfs_tb_regs_pkg.sv dv/tb/selftest/kfs_top.sv)
+else
+  if [ -f rtl/kfs.f ]; then
+    while read -r line; do
+      line=${line%%#*}
+      line=${line%%//*}
+      [ -n "${line// /}" ] && design+=("$line")
+    done < rtl/kfs.f
+    # Sources that the list does not name yet are added, so a new file of a unit still builds
+    while read -r file; do
+      if ! printf '%s\n' "${design[@]}" | grep -qx "$file"; then
+        echo "note: $file is not in rtl/kfs.f, added"
+        design+=("$file")
+      fi
+    done < <(find rtl -mindepth 2 -name '*.sv' ! -name '*_checker.sv' ! -path 'rtl/common/*' | sort)
+  else
+    design=(rtl/common/kfs_pkg.sv)
+    while read -r file; do
+      design+=("$file")
+    done < <(find rtl -name '*.sv' ! -name '*_checker.sv' ! -path rtl/common/kfs_pkg.sv | sort)
+  fi
+  design=(rtl/common/kfs_pkg.sv "${design[@]/rtl\/common\/kfs_pkg.sv/}")
+  design=($(printf '%s\n' "${design[@]}" | awk 'NF && !seen[$0]++'))
+  design=(rtl/common/kfs_pkg.sv dv/tb/kfs_tb_regs_pkg.sv "${design[@]:1}")
+
+  # Bound checkers
+  for unit in $units; do
+    checker=rtl/$unit/kfs_${unit}_checker.sv
+    if [ -f "$checker" ]; then
+      design+=("$checker")
+      upper=${unit^^}
+      if grep -q 'LOG2_POINTS' "$checker"; then
+        defines+=("+define+KFS_CHECKER_${upper}_SIZED")
+      else
+        defines+=("+define+KFS_CHECKER_${upper}")
+      fi
+    fi
+  done
+fi
+
+bench=(dv/tb/kfs_tb_pkg.sv dv/tb/kfs_apb_if.sv dv/tb/kfs_axi_if.sv dv/tb/kfs_pins_if.sv
+       dv/tb/kfs_tb_top.sv)
+[ "$mode" = selftest ] || bench+=(dv/tb/kfs_bind.sv)
+if [ "$mode" != selftest ] && [ -n "${COVERAGE_DIR:-}" ]; then
+  bench+=(dv/tb/kfs_cover.sv)
+fi
+
+printf '%s\n' "${design[@]}" "${bench[@]}" > "$out/files.txt"
+echo "build $mode LOG2_POINTS=$log2: ${#design[@]} design files, checkers: ${defines[*]:-none}"
+
+verilator --binary --timing --assert -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
+  --x-initial unique --x-assign unique \
+  --timescale 1ps/1ps \
+  -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
+  --top-module kfs_tb_top -GLOG2_POINTS="$log2" \
+  -Irtl/common \
+  "${defines[@]}" \
+  --Mdir "$out" -o Vkfs_tb_top \
+  "${design[@]}" "${bench[@]}" > "$out/build.log" 2>&1 || {
+    grep -E '%(Error|Warning)' "$out/build.log" | head -40
+    echo "FAIL: build $mode LOG2_POINTS=$log2 (log in $out/build.log)"
+    exit 1
+  }
+warnings=$(grep -c '%Warning' "$out/build.log" || true)
+echo "build done, $warnings warnings (log in $out/build.log)"

@@ -1,0 +1,108 @@
+// Checker binds, one block per unit; the build defines KFS_CHECKER_<UNIT> for each checker present.
+
+// A connection to a name the unit no longer has must fail the build, not
+// bind an undriven implicit net.
+`default_nettype none
+
+// Checkers whose ports match names in the unit
+`define KFS_BIND_SIZED(unit) \
+  bind kfs_``unit kfs_``unit``_checker #(.LOG2_POINTS(LOG2_POINTS)) u_``unit``_checker (.*);
+`define KFS_BIND_PLAIN(unit) \
+  bind kfs_``unit kfs_``unit``_checker u_``unit``_checker (.*);
+
+`ifdef KFS_CHECKER_INGRESS_SIZED
+`KFS_BIND_SIZED(ingress)
+`elsif KFS_CHECKER_INGRESS
+`KFS_BIND_PLAIN(ingress)
+`endif
+
+`ifdef KFS_CHECKER_PFB_SIZED
+`KFS_BIND_SIZED(pfb)
+`elsif KFS_CHECKER_PFB
+`KFS_BIND_PLAIN(pfb)
+`endif
+
+`ifdef KFS_CHECKER_FFT_SIZED
+`KFS_BIND_SIZED(fft)
+`elsif KFS_CHECKER_FFT
+`KFS_BIND_PLAIN(fft)
+`endif
+
+`ifdef KFS_CHECKER_SEPARATE_SIZED
+`KFS_BIND_SIZED(separate)
+`elsif KFS_CHECKER_SEPARATE
+`KFS_BIND_PLAIN(separate)
+`endif
+
+`ifdef KFS_CHECKER_STOKES_SIZED
+`KFS_BIND_SIZED(stokes)
+`elsif KFS_CHECKER_STOKES
+`KFS_BIND_PLAIN(stokes)
+`endif
+
+`ifdef KFS_CHECKER_FILTERBANK_SIZED
+`KFS_BIND_SIZED(filterbank)
+`elsif KFS_CHECKER_FILTERBANK
+`KFS_BIND_PLAIN(filterbank)
+`endif
+
+`ifdef KFS_CHECKER_DMA_SIZED
+`KFS_BIND_SIZED(dma)
+`elsif KFS_CHECKER_DMA
+`KFS_BIND_PLAIN(dma)
+`endif
+
+// Checkers that watch pipeline registers under their own names
+`ifdef KFS_CHECKER_SK_SIZED
+bind kfs_sk kfs_sk_checker #(
+    .LOG2_POINTS(LOG2_POINTS)
+) u_sk_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_s1    (frame_q[1]),
+    .ctrl_s2     (ctrl_s2),
+    .pass_push_s2(pass_push_s2),
+    .queue_pop   (queue_pop),
+    .sum_read    (sum_read),
+    .ctrl_s5     (ctrl_q[5]),
+    .ctrl_s13    (ctrl_q[13])
+);
+`endif
+
+`ifdef KFS_CHECKER_INTEGRATOR_SIZED
+bind kfs_integrator kfs_integrator_checker #(
+    .LOG2_POINTS(LOG2_POINTS)
+) u_integrator_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .release_s1(release_q),
+    .dma_ctrl  (integrator_dma_ctrl)
+);
+`endif
+
+`ifdef KFS_CHECKER_CTRL
+bind kfs_ctrl kfs_ctrl_checker u_ctrl_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .apb_psel      (apb_psel),
+    .apb_penable   (apb_penable),
+    .apb_pwrite    (apb_pwrite),
+    .apb_paddr     (apb_paddr),
+    .apb_pwdata    (apb_pwdata),
+    .apb_pready    (apb_pready),
+    .apb_pslverr   (apb_pslverr),
+    .commit_armed  (commit_armed),
+    .commit_pending(commit_pending),
+    .commit_taken  (commit_taken),
+    .arm_accept    (u_run.arm_accept),
+    .run_active    (run_active),
+    .shadow        (shadow_q),
+    .cfg           (ctrl_units_cfg),
+    .start         (ctrl_ingress_start),
+    .stop          (ctrl_ingress_stop),
+    .table_req     (ctrl_units_table_req),
+    .table_answer  (u_table.response.done)
+);
+`endif
+
+`default_nettype wire

@@ -1,0 +1,908 @@
+// Host-side models, scenario players and scoreboard of the top-level testbench.
+package kfs_tb_pkg;
+  import kfs_pkg::*;
+  import kfs_tb_regs_pkg::*;
+
+  // REPORTING
+  int unsigned error_count = 0;
+  int unsigned error_print_limit = 40;
+
+  function automatic void tb_error(string message);
+    error_count++;
+    if (error_count <= error_print_limit) $display("ERROR: %s", message);
+    else if (error_count == error_print_limit + 1) $display("ERROR: further errors not printed");
+  endfunction
+
+  function automatic void tb_note(string message);
+    $display("NOTE: %s", message);
+  endfunction
+
+  // RANDOM STREAM
+  // Each model draws from its own xorshift stream, so thread scheduling never
+  // changes the sequence a model sees.
+  class kfs_tb_random;
+    bit [63:0] state;
+
+    function new(bit [63:0] seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 64'h1;
+      void'(next());
+      void'(next());
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return (next() % 100) < percent;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+  endclass
+
+  // STRING HELPERS
+  function automatic string trim(string text);
+    int first = 0;
+    int last = text.len() - 1;
+    while (first <= last && (text[first] == " " || text[first] == "\t" || text[first] == "\n"
+                             || text[first] == "\r"))
+    first++;
+    while (last >= first && (text[last] == " " || text[last] == "\t" || text[last] == "\n"
+                             || text[last] == "\r"))
+    last--;
+    if (last < first) return "";
+    return text.substr(first, last);
+  endfunction
+
+  // Splits on blanks
+  function automatic void split_words(string text, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\r") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, text.substr(i, i)};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
+  function automatic bit parse_number(string text, output longint value);
+    string body;
+    value = 0;
+    text  = trim(text);
+    if (text.len() == 0) return 0;
+    if (text.len() > 2 && text[0] == "0" && (text[1] == "x" || text[1] == "X")) begin
+      body = text.substr(2, text.len() - 1);
+      return $sscanf(body, "%h", value) == 1;
+    end
+    if (text[0] == "-") begin
+      body = text.substr(1, text.len() - 1);
+      if ($sscanf(body, "%d", value) != 1) return 0;
+      value = -value;
+      return 1;
+    end
+    return $sscanf(text, "%d", value) == 1;
+  endfunction
+
+  function automatic bit parse_hex(string text, output logic [127:0] value);
+    value = '0;
+    return $sscanf(text, "%h", value) == 1;
+  endfunction
+
+  function automatic bit file_exists(string path);
+    int fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // CASE SETTINGS
+  class kfs_tb_config;
+    string values[string];
+
+    function bit load(string path);
+      int fd;
+      string line;
+      int equals;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        line = trim(line);
+        if (line.len() == 0 || line[0] == "#") continue;
+        equals = -1;
+        for (int i = 0; i < line.len(); i++)
+        if (line[i] == "=") begin
+          equals = i;
+          break;
+        end
+        if (equals <= 0) begin
+          tb_error($sformatf("%s: line without key=value: %s", path, line));
+          continue;
+        end
+        values[trim(line.substr(0, equals-1))] = trim(line.substr(equals + 1, line.len() - 1));
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    function bit has(string key);
+      return values.exists(key);
+    endfunction
+
+    function string get_string(string key, string default_value);
+      if (!values.exists(key)) return default_value;
+      return values[key];
+    endfunction
+
+    function longint get_int(string key, longint default_value);
+      longint value;
+      if (!values.exists(key)) return default_value;
+      if (!parse_number(values[key], value)) begin
+        tb_error($sformatf("tb.cfg: %s=%s is not a number", key, values[key]));
+        return default_value;
+      end
+      return value;
+    endfunction
+
+    function longint require_int(string key);
+      if (!values.exists(key)) begin
+        tb_error($sformatf("tb.cfg: %s missing", key));
+        return 0;
+      end
+      return get_int(key, 0);
+    endfunction
+  endclass
+
+  // APB HOST
+  // Every access starts on a falling edge of clk and returns on one, so a
+  // caller can start the next access in the same cycle.
+  class kfs_apb_host;
+    virtual kfs_apb_if vif;
+    bit busy = 0;
+    int unsigned ready_timeout = 4096;
+    longint completions = 0;
+    longint scenario_completions = 0;
+    int unsigned last_wait = 0;  // access cycles with PREADY low in the last transfer
+
+    function new(virtual kfs_apb_if apb_vif);
+      vif = apb_vif;
+    endfunction
+
+    task idle();
+      vif.psel    = 0;
+      vif.penable = 0;
+      vif.pwrite  = 0;
+      vif.paddr   = '0;
+      vif.pwdata  = '0;
+      vif.pstrb   = '0;
+      vif.pprot   = '0;
+    endtask
+
+    task acquire();
+      while (busy) @(negedge vif.clk);
+      busy = 1;
+    endtask
+
+    task release_bus();
+      busy = 0;
+    endtask
+
+    // Caller holds the bus and is on a falling edge
+    task transfer(input bit write, input logic [APB_ADDR_W-1:0] address,
+                  input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                  output bit slverr, output bit timed_out);
+      int unsigned waited = 0;
+      timed_out   = 0;
+      rdata       = '0;
+      slverr      = 0;
+
+      // Setup phase
+      vif.psel    = 1;
+      vif.penable = 0;
+      vif.pwrite  = write;
+      vif.paddr   = address;
+      vif.pwdata  = write ? wdata : '0;
+      vif.pstrb   = write ? 4'hF : 4'h0;
+      vif.pprot   = 3'b000;
+
+      // Access phase
+      @(negedge vif.clk);
+      vif.penable = 1;
+      forever begin
+        @(posedge vif.sample);
+        if (vif.pready === 1'b1) break;
+        waited++;
+        if (waited >= ready_timeout) begin
+          timed_out = 1;
+          break;
+        end
+        @(negedge vif.clk);
+      end
+      last_wait = waited;
+      rdata = vif.prdata;
+      slverr = vif.pslverr;
+      if (!timed_out && $isunknown({vif.pslverr, write ? 32'h0 : vif.prdata}))
+        tb_error($sformatf(
+                 "APB %s 0x%04h completed with unknown PRDATA or PSLVERR",
+                 write ? "write" : "read",
+                 address
+                 ));
+      @(negedge vif.clk);
+      idle();
+      completions++;
+    endtask
+
+    task write(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data,
+               output bit slverr);
+      logic [APB_DATA_W-1:0] unused;
+      bit timed_out;
+      acquire();
+      transfer(1, address, data, unused, slverr, timed_out);
+      release_bus();
+      if (timed_out) tb_error($sformatf("APB write 0x%04h: PREADY never rose", address));
+    endtask
+
+    task read(input logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data,
+              output bit slverr);
+      bit timed_out;
+      acquire();
+      transfer(0, address, '0, data, slverr, timed_out);
+      release_bus();
+      if (timed_out) tb_error($sformatf("APB read 0x%04h: PREADY never rose", address));
+    endtask
+  endclass
+
+  // AXI4 MEMORY SLAVE
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] address;
+    logic [7:0]            length;
+    logic [AXI_ID_W-1:0]   id;
+  } kfs_axi_burst_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } kfs_axi_beat_t;
+
+  typedef struct {
+    longint              due;
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } kfs_axi_response_t;
+
+  class kfs_axi_slave;
+    virtual kfs_axi_if vif;
+    kfs_tb_random rng;
+    int unsigned ready_low_percent = 40;
+    int unsigned max_latency = 768;
+    longint error_bursts[$];
+    longint window_base[$];  // address windows the block may write
+    longint window_size[$];
+
+    logic [AXI_DATA_W-1:0] memory[longint unsigned];  // one entry per 16-byte line
+    kfs_axi_burst_t bursts[$];
+    kfs_axi_beat_t beats[$];
+    kfs_axi_response_t responses[$];
+    longint burst_count = 0;
+    longint beat_count = 0;
+    longint error_count_sent = 0;
+    longint response_count = 0;
+    int unsigned outstanding = 0;
+    int unsigned outstanding_peak = 0;
+    longint last_due = 0;
+    longint cycle = 0;
+
+    // Previous sample, for the stability checks
+    bit aw_stalled = 0;
+    kfs_axi_burst_t aw_held;
+    bit w_stalled = 0;
+    kfs_axi_beat_t w_held;
+    bit b_presented = 0;
+
+    function new(virtual kfs_axi_if axi_vif, bit [63:0] seed);
+      vif = axi_vif;
+      rng = new(seed);
+    endfunction
+
+    function void clear();
+      bursts.delete();
+      beats.delete();
+      responses.delete();
+      outstanding = 0;
+      last_due = 0;
+      aw_stalled = 0;
+      w_stalled = 0;
+      b_presented = 0;
+    endfunction
+
+    function bit in_window(longint address, longint bytes);
+      for (int i = 0; i < window_base.size(); i++)
+      if (address >= window_base[i] && address + bytes <= window_base[i] + window_size[i]) return 1;
+      return 0;
+    endfunction
+
+    function bit is_error_burst(longint index);
+      foreach (error_bursts[i]) if (error_bursts[i] == index) return 1;
+      return 0;
+    endfunction
+
+    function void check_address(kfs_axi_burst_t burst);
+      longint bytes = (longint'(burst.length) + 1) * 16;
+      if (burst.address[3:0] != 0)
+        tb_error($sformatf("AXI AWADDR 0x%0h not aligned to 16 bytes", burst.address));
+      if (burst.length > AXI_BURST_MAX - 1)
+        tb_error($sformatf("AXI AWLEN %0d above %0d beats", burst.length, AXI_BURST_MAX));
+      if ((burst.address & 64'hFFF) + bytes > 4096)
+        tb_error($sformatf(
+                 "AXI burst 0x%0h len %0d crosses a 4 KB boundary", burst.address, burst.length));
+      if (!in_window(burst.address, bytes))
+        tb_error($sformatf("AXI burst 0x%0h len %0d outside both rings", burst.address, burst.length
+                 ));
+    endfunction
+
+    function int unsigned owed_beats();
+      int unsigned total = 0;
+      foreach (bursts[i]) total += int'(bursts[i].length) + 1;
+      return total;
+    endfunction
+
+    // Pairs address and data once a whole burst is here
+    function void retire_bursts();
+      while (bursts.size() > 0 && beats.size() > bursts[0].length) begin
+        kfs_axi_burst_t burst = bursts.pop_front();
+        bit error_burst = is_error_burst(burst_count);
+        kfs_axi_response_t response;
+        for (int i = 0; i <= burst.length; i++) begin
+          kfs_axi_beat_t beat = beats.pop_front();
+          if (beat.last !== (i == burst.length))
+            tb_error($sformatf(
+                     "AXI WLAST %0b on beat %0d of a %0d-beat burst at 0x%0h",
+                     beat.last,
+                     i,
+                     burst.length + 1,
+                     burst.address
+                     ));
+          if (!error_burst) memory[(burst.address>>4)+i] = beat.data;
+        end
+        response.due = cycle + 1 + rng.below(max_latency + 1);
+        if (response.due <= last_due) response.due = last_due + 1;
+        last_due = response.due;
+        response.id = burst.id;
+        response.resp = error_burst ? 2'b10 : 2'b00;
+        if (error_burst) begin
+          error_count_sent++;
+          tb_note($sformatf(
+                  "AXI slave answers SLVERR to burst %0d at 0x%0h", burst_count, burst.address));
+        end
+        responses.push_back(response);
+        burst_count++;
+      end
+    endfunction
+
+    task run();
+      vif.awready = 0;
+      vif.wready  = 0;
+      vif.bvalid  = 0;
+      vif.bid     = '0;
+      vif.bresp   = '0;
+      forever begin
+        @(negedge vif.clk);
+        cycle++;
+
+        // Drive
+        if (vif.rst_n !== 1'b1) begin
+          clear();
+          vif.awready = 0;
+          vif.wready  = 0;
+          vif.bvalid  = 0;
+        end else begin
+          vif.awready = !rng.chance(ready_low_percent);
+          vif.wready  = !rng.chance(ready_low_percent);
+          if (!b_presented && responses.size() > 0 && responses[0].due <= cycle) begin
+            b_presented = 1;
+            vif.bvalid  = 1;
+            vif.bid     = responses[0].id;
+            vif.bresp   = responses[0].resp;
+          end else if (!b_presented) begin
+            vif.bvalid = 0;
+          end
+        end
+
+        // Sample
+        @(posedge vif.sample);
+        sample_cycle();
+      end
+    endtask
+
+    function void sample_cycle();
+      kfs_axi_burst_t aw;
+      kfs_axi_beat_t  w;
+
+      if (vif.rst_n !== 1'b1 || vif.rst_sync_n !== 1'b1) begin
+        if (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0)
+          tb_error($sformatf("AXI AWVALID %b WVALID %b during reset", vif.awvalid, vif.wvalid));
+        aw_stalled = 0;
+        w_stalled  = 0;
+        return;
+      end
+      if ($isunknown({vif.awvalid, vif.wvalid, vif.bready, vif.arvalid}))
+        tb_error("AXI valid or ready unknown out of reset");
+      if (vif.arvalid === 1'b1) tb_error("AXI ARVALID asserted");
+
+      // Write address channel
+      aw.address = vif.awaddr;
+      aw.length  = vif.awlen;
+      aw.id      = vif.awid;
+      if (aw_stalled && (vif.awvalid !== 1'b1 || aw != aw_held))
+        tb_error("AXI AW channel changed before AWREADY");
+      if (vif.awvalid === 1'b1 && vif.awready) begin
+        if (vif.awsize !== 3'd4) tb_error($sformatf("AXI AWSIZE %0d, not 16 bytes", vif.awsize));
+        if (vif.awburst !== 2'b01) tb_error($sformatf("AXI AWBURST %0b, not INCR", vif.awburst));
+        if (vif.awlock !== 1'b0) tb_error("AXI AWLOCK set");
+        if (vif.awcache !== 4'b0010 || vif.awprot !== 3'b010)
+          tb_error($sformatf("AXI AWCACHE %b AWPROT %b, not 0010 and 010", vif.awcache, vif.awprot
+                   ));
+        check_address(aw);
+        bursts.push_back(aw);
+        outstanding++;
+        if (outstanding > outstanding_peak) outstanding_peak = outstanding;
+        if (outstanding > AXI_OUTSTANDING_MAX)
+          tb_error($sformatf("AXI %0d bursts outstanding", outstanding));
+      end
+      aw_stalled = vif.awvalid === 1'b1 && !vif.awready;
+      aw_held    = aw;
+
+      // Write data channel
+      w.data = vif.wdata;
+      w.last = vif.wlast;
+      if (w_stalled && (vif.wvalid !== 1'b1 || w != w_held))
+        tb_error("AXI W channel changed before WREADY");
+      if (vif.wvalid === 1'b1 && vif.wready) begin
+        if (vif.wstrb !== '1) tb_error($sformatf("AXI WSTRB 0x%0h, not all ones", vif.wstrb));
+        if ($isunknown(vif.wdata)) tb_error("AXI WDATA unknown");
+        if (beats.size() >= owed_beats())
+          tb_error("AXI write data beat before its burst's AW handshake");
+        beats.push_back(w);
+        beat_count++;
+      end
+      w_stalled = vif.wvalid === 1'b1 && !vif.wready;
+      w_held    = w;
+
+      // Write response channel
+      if (vif.bready !== 1'b1)
+        tb_error($sformatf("AXI BREADY %b out of reset, slave cycle %0d", vif.bready, cycle));
+      if (b_presented && vif.bready === 1'b1) begin
+        void'(responses.pop_front());
+        b_presented = 0;
+        outstanding--;
+        response_count++;
+      end
+
+      retire_bursts();
+    endfunction
+
+    function bit line_exists(longint unsigned address);
+      return memory.exists(address >> 4);
+    endfunction
+
+    function logic [AXI_DATA_W-1:0] read_line(longint unsigned address);
+      if (!memory.exists(address >> 4)) return 'x;
+      return memory[address>>4];
+    endfunction
+
+    function void forget_line(longint unsigned address);
+      if (memory.exists(address >> 4)) memory.delete(address >> 4);
+    endfunction
+  endclass
+
+  // EXPECTED RECORDS
+  class kfs_expected_record;
+    longint                       spectrum;
+    int unsigned                  length;
+    bit                           must;
+    int unsigned                  index;
+    int unsigned                  seen          = 0;
+    logic        [AXI_DATA_W-1:0] lines    [$];
+  endclass
+
+  typedef struct {
+    string       name;
+    int unsigned word;
+    int unsigned lsb;
+    int unsigned width;
+  } kfs_header_field_t;
+
+  // SCOREBOARD
+  class kfs_scoreboard;
+    kfs_expected_record expected[RINGS][$];
+    int unsigned by_spectrum[RINGS][longint][$];
+    int last_index[RINGS];
+    longint published[RINGS];
+    longint matched[RINGS];
+    longint header_drops[RINGS];
+    int unsigned mismatch_print_limit = 8;
+
+    // Header fields compared by name
+    kfs_header_field_t fields[$];
+
+    function new();
+      add_field("record_type", 0, 0, 8);
+      add_field("version", 0, 8, 8);
+      add_field("magic", 0, 16, 16);
+      add_field("length", 1, 0, 32);
+      add_field("first_spectrum_lo", 2, 0, 32);
+      add_field("first_spectrum_hi", 3, 0, 16);
+      add_field("flags", 3, 16, 16);
+      add_field("pps_count", 4, 0, 32);
+      add_field("sample_offset", 5, 0, 32);
+      add_field("config_count", 6, 0, 16);
+      add_field("format", 6, 16, 16);
+      add_field("drop_count", 7, 0, 32);
+      add_field("overflow_spectra", 8, 0, 32);
+      add_field("saturation_count", 9, 0, 32);
+      add_field("flagged_blocks", 10, 0, 32);
+      add_field("blanked_blocks", 11, 0, 32);
+      add_field("spectra", 12, 0, 32);
+      add_field("masked_channels", 13, 0, 32);
+      add_field("reserved_14", 14, 0, 32);
+      add_field("reserved_15", 15, 0, 32);
+      for (int b = 0; b < CHANNEL_BLOCKS; b++) begin
+        add_field($sformatf("block_%0d_diode_on_spectra", b), 16 + b, 0, 17);
+        add_field($sformatf("block_%0d_blanked_blocks", b), 16 + b, 17, 15);
+      end
+      for (int r = 0; r < RINGS; r++) begin
+        last_index[r]   = -1;
+        published[r]    = 0;
+        matched[r]      = 0;
+        header_drops[r] = 0;
+      end
+    endfunction
+
+    function void add_field(string name, int unsigned word, int unsigned lsb, int unsigned width);
+      kfs_header_field_t field;
+      field.name  = name;
+      field.word  = word;
+      field.lsb   = lsb;
+      field.width = width;
+      fields.push_back(field);
+    endfunction
+
+    static function logic [31:0] header_word(logic [AXI_DATA_W-1:0] lines[$], int unsigned word);
+      if (word / 4 >= lines.size()) return 'x;
+      return lines[word/4][(word%4)*32+:32];
+    endfunction
+
+    static function longint field_value(logic [AXI_DATA_W-1:0] header[8], kfs_header_field_t field);
+      logic [31:0] word = header[field.word/4][(field.word%4)*32+:32];
+      return longint'((64'(word) >> field.lsb) & ((64'h1 << field.width) - 1));
+    endfunction
+
+    function bit load(int unsigned ring, string path);
+      int fd;
+      string line;
+      string words[$];
+      kfs_expected_record record;
+      logic [127:0] value;
+      longint number;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      record = null;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        split_words(line, words);
+        if (words.size() == 0) continue;
+        if (words[0] == "R") begin
+          if (record != null) finish_record(ring, record, path);
+          record = new();
+          if (words.size() != 4 || !parse_hex(
+                  words[1], value
+              ) || !parse_number(
+                  words[2], number
+              ) || !(words[3] == "must" || words[3] == "may")) begin
+            tb_error($sformatf("%s: bad record line: %s", path, trim(line)));
+            record = null;
+            continue;
+          end
+          record.spectrum = longint'(value[47:0]);
+          record.length   = 32'(number);
+          record.must     = words[3] == "must";
+        end else begin
+          if (record == null || words.size() != 1 || !parse_hex(words[0], value)) begin
+            tb_error($sformatf("%s: unexpected line: %s", path, trim(line)));
+            continue;
+          end
+          record.lines.push_back(value);
+        end
+      end
+      if (record != null) finish_record(ring, record, path);
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    function void finish_record(int unsigned ring, kfs_expected_record record, string path);
+      int unsigned lines_needed = (record.length + 15) / 16;
+      if (record.lines.size() != lines_needed) begin
+        tb_error($sformatf(
+                 "%s: record 0x%0h has %0d lines for %0d bytes",
+                 path,
+                 record.spectrum,
+                 record.lines.size(),
+                 record.length
+                 ));
+        return;
+      end
+      record.index = expected[ring].size();
+      expected[ring].push_back(record);
+      by_spectrum[ring][record.spectrum].push_back(record.index);
+    endfunction
+
+    // A reset abandons the run, so the replay may publish every record again
+    function void restart();
+      for (int r = 0; r < RINGS; r++) begin
+        last_index[r] = -1;
+        foreach (expected[r][i]) expected[r][i].seen = 0;
+      end
+    endfunction
+
+    // Number of differences between a published record and one expectation
+    function int unsigned compare(int unsigned ring, kfs_expected_record record,
+                                  logic [AXI_DATA_W-1:0] seen[$], bit report);
+      int unsigned differences = 0;
+      string where;
+      logic [AXI_DATA_W-1:0] expected_header[8];
+      logic [AXI_DATA_W-1:0] seen_header[8];
+      for (int i = 0; i < 8; i++) begin
+        expected_header[i] = record.lines[i];
+        seen_header[i] = i < seen.size() ? seen[i] : 'x;
+      end
+      where = $sformatf("ring %0d spectrum 0x%0h", ring, record.spectrum);
+      foreach (fields[f]) begin
+        longint expected_value;
+        longint seen_value;
+        if (fields[f].name == "drop_count" && !record.must) continue;
+        expected_value = field_value(expected_header, fields[f]);
+        seen_value     = field_value(seen_header, fields[f]);
+        if (expected_value != seen_value) begin
+          differences++;
+          if (report && differences <= mismatch_print_limit)
+            tb_error($sformatf(
+                     "%s header %s: expected 0x%0h seen 0x%0h",
+                     where,
+                     fields[f].name,
+                     expected_value,
+                     seen_value
+                     ));
+        end
+      end
+      for (int i = HEADER_BYTES / 16; i < record.lines.size(); i++) begin
+        logic [AXI_DATA_W-1:0] seen_line = i < seen.size() ? seen[i] : 'x;
+        if (seen_line !== record.lines[i]) begin
+          differences++;
+          if (report && differences <= mismatch_print_limit)
+            tb_error($sformatf(
+                     "%s payload beat %0d: expected %032h seen %032h",
+                     where,
+                     i - HEADER_BYTES / 16,
+                     record.lines[i],
+                     seen_line
+                     ));
+        end
+      end
+      if (seen.size() != record.lines.size()) begin
+        differences++;
+        if (report)
+          tb_error($sformatf(
+                   "%s: %0d beats expected, %0d published", where, record.lines.size(), seen.size()
+                   ));
+      end
+      if (report && differences > mismatch_print_limit)
+        tb_error($sformatf("%s: %0d differences in all", where, differences));
+      return differences;
+    endfunction
+
+    // Checks one record rebuilt from the ring, header line first
+    function void check(int unsigned ring, logic [AXI_DATA_W-1:0] seen[$]);
+      longint spectrum;
+      int unsigned candidates[$];
+      int chosen = -1;
+      kfs_expected_record record;
+
+      published[ring]++;
+      spectrum = longint'({header_word(seen, 3) & 32'hFFFF, header_word(seen, 2)});
+      header_drops[ring] += longint'(header_word(seen, 7));
+
+      if (!by_spectrum[ring].exists(spectrum)) begin
+        tb_error($sformatf(
+                 "ring %0d: published record 0x%0h (%0d bytes) is not expected",
+                 ring,
+                 spectrum,
+                 header_word(
+                     seen, 1
+                 )
+                 ));
+        return;
+      end
+      candidates = by_spectrum[ring][spectrum];
+      foreach (candidates[i]) begin
+        record = expected[ring][candidates[i]];
+        if (record.seen == 0 && compare(ring, record, seen, 0) == 0) begin
+          chosen = candidates[i];
+          break;
+        end
+      end
+      if (chosen < 0) begin
+        foreach (candidates[i])
+        if (expected[ring][candidates[i]].seen == 0) begin
+          chosen = candidates[i];
+          break;
+        end
+        if (chosen < 0) begin
+          tb_error($sformatf("ring %0d: record 0x%0h published twice", ring, spectrum));
+          return;
+        end
+        void'(compare(ring, expected[ring][chosen], seen, 1));
+      end else begin
+        matched[ring]++;
+      end
+      record = expected[ring][chosen];
+      record.seen++;
+      if (chosen <= last_index[ring])
+        tb_error($sformatf("ring %0d: record 0x%0h published after a later record", ring, spectrum
+                 ));
+      last_index[ring] = chosen;
+    endfunction
+
+    function void final_check();
+      int unsigned missing;
+      for (int r = 0; r < RINGS; r++) begin
+        missing = 0;
+        foreach (expected[r][i])
+        if (expected[r][i].must && expected[r][i].seen == 0) begin
+          missing++;
+          if (missing <= mismatch_print_limit)
+            tb_error($sformatf(
+                     "ring %0d: record 0x%0h (must) never published", r, expected[r][i].spectrum));
+        end
+        if (missing > mismatch_print_limit)
+          tb_error($sformatf("ring %0d: %0d must records never published", r, missing));
+        $display("ring %0d: %0d expected, %0d published, %0d matched, %0d drops in headers", r,
+                 expected[r].size(), published[r], matched[r], header_drops[r]);
+      end
+    endfunction
+  endclass
+
+  // HOST SOFTWARE MODEL
+  class kfs_host;
+    kfs_apb_host   apb;
+    kfs_axi_slave  axi;
+    kfs_scoreboard scoreboard;
+    longint        base        [RINGS];
+    longint        size        [RINGS];
+    longint        consumed    [RINGS];  // offset of the next record to read
+    longint        tail        [RINGS];  // last value written to the tail register
+    longint        hold_until                                                       = -1;
+    longint        head_changes                                                     = 0;
+    longint        last_head   [RINGS];
+    bit            verbose                                                          = 0;
+
+    function new(kfs_apb_host apb_host, kfs_axi_slave axi_slave, kfs_scoreboard board);
+      apb = apb_host;
+      axi = axi_slave;
+      scoreboard = board;
+      restart();
+    endfunction
+
+    function void restart();
+      for (int r = 0; r < RINGS; r++) begin
+        consumed[r]  = 0;
+        tail[r]      = 0;
+        last_head[r] = 0;
+      end
+    endfunction
+
+    // Ring position of a byte offset, after the wrap
+    function longint ring_address(int unsigned ring, longint offset);
+      return base[ring] + (offset % size[ring]);
+    endfunction
+
+    function longint used_bytes(int unsigned ring, longint head);
+      return (head - consumed[ring] + size[ring]) % size[ring];
+    endfunction
+
+    // Reads the records between the consumed offset and head
+    task consume(int unsigned ring, longint head, longint cycle);
+      while (consumed[ring] != head) begin
+        logic [AXI_DATA_W-1:0] lines[$];
+        logic [AXI_DATA_W-1:0] line;
+        longint length;
+        longint bytes;
+        longint available = used_bytes(ring, head);
+        bit missing = 0;
+
+        line = axi.read_line(ring_address(ring, consumed[ring]));
+        if ($isunknown(line)) begin
+          tb_error($sformatf(
+                   "ring %0d: head 0x%0h but no header written at offset 0x%0h",
+                   ring,
+                   head,
+                   consumed[ring]
+                   ));
+          consumed[ring] = head;
+          return;
+        end
+        for (int i = 0; i < HEADER_BYTES / 16; i++) begin
+          line = axi.read_line(ring_address(ring, consumed[ring] + i * 16));
+          if ($isunknown(line)) missing = 1;
+          lines.push_back(line);
+        end
+        length = longint'(kfs_scoreboard::header_word(lines, 1));
+        bytes  = (length + 15) / 16 * 16;
+        if (length < HEADER_BYTES || bytes > available) begin
+          tb_error($sformatf(
+                   "ring %0d: record at 0x%0h has length %0d with %0d bytes published",
+                   ring,
+                   consumed[ring],
+                   length,
+                   available
+                   ));
+          consumed[ring] = head;
+          return;
+        end
+        for (longint offset = HEADER_BYTES; offset < bytes; offset += 16) begin
+          line = axi.read_line(ring_address(ring, consumed[ring] + offset));
+          if ($isunknown(line)) missing = 1;
+          lines.push_back(line);
+        end
+        if (missing)
+          tb_error(
+              $sformatf(
+              "ring %0d: record at 0x%0h published with lines never written", ring, consumed[ring]
+              ));
+        scoreboard.check(ring, lines);
+
+        // Stale data must never pass for a new record
+        for (longint offset = 0; offset < bytes; offset += 16)
+        axi.forget_line(ring_address(ring, consumed[ring] + offset));
+        consumed[ring] = (consumed[ring] + bytes) % size[ring];
+      end
+    endtask
+
+    task poll(longint cycle);
+      logic [APB_DATA_W-1:0] value;
+      bit slverr;
+      for (int r = 0; r < RINGS; r++) begin
+        if (size[r] == 0) continue;
+        apb.read(ring_head_address(r), value, slverr);
+        if (slverr) tb_error($sformatf("ring %0d: head read answered PSLVERR", r));
+        if (value >= size[r] || value[3:0] != 0) begin
+          tb_error($sformatf("ring %0d: head 0x%0h outside a %0d-byte ring", r, value, size[r]));
+          continue;
+        end
+        if (verbose)
+          $display("cycle %0d: ring %0d head 0x%0h consumed 0x%0h", cycle, r, value, consumed[r]);
+        if (value != last_head[r]) head_changes++;
+        last_head[r] = value;
+        consume(r, value, cycle);
+        if ((hold_until < 0 || cycle >= hold_until) && tail[r] != consumed[r]) begin
+          apb.write(ring_tail_address(r), 32'(consumed[r]), slverr);
+          if (slverr) tb_error($sformatf("ring %0d: tail write answered PSLVERR", r));
+          tail[r] = consumed[r];
+        end
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,780 @@
+// Top-level testbench: scenario playback against kfs_top with host-side models.
+`timescale 1ps / 1ps
+module kfs_tb_top
+  import kfs_pkg::*;
+  import kfs_tb_pkg::*;
+  import kfs_tb_regs_pkg::*;
+#(
+    parameter int unsigned LOG2_POINTS = 10
+);
+
+  localparam int unsigned HALF_PERIOD = 1302;  // ps, 384 MHz
+  localparam int unsigned RESET_CYCLES = 16;
+  localparam int unsigned STARTUP_CYCLES = 16;
+  localparam int unsigned PPS_HIGH_CYCLES = 4;
+  localparam longint FRAME_CYCLES = longint'(2 ** LOG2_POINTS) / LANES;
+  localparam longint WATCHDOG_CYCLES = 32 * FRAME_CYCLES > 200000 ? 32 * FRAME_CYCLES : 200000;
+
+  // CLOCK AND SAMPLE STROBE
+  // Models drive on the falling edge and sample 1 ps before the rising edge,
+  // so combinational outputs such as PREADY are settled when read.
+  logic clk = 1'b0;
+  logic sample = 1'b0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  initial begin
+    #(HALF_PERIOD - 1);
+    forever begin
+      sample = 1'b1;
+      #1;
+      sample = 1'b0;
+      #(2 * HALF_PERIOD - 1);
+    end
+  end
+
+  longint raw_cycle = 0;
+  longint cycle_origin = 0;
+
+  always @(posedge clk) raw_cycle <= raw_cycle + 1;
+
+  // INTERFACES
+  kfs_apb_if apb_if (
+      .clk   (clk),
+      .sample(sample)
+  );
+  kfs_axi_if axi_if (
+      .clk   (clk),
+      .sample(sample)
+  );
+  kfs_pins_if pins_if (
+      .clk   (clk),
+      .sample(sample)
+  );
+
+  assign pins_if.cycle = raw_cycle - cycle_origin;
+  assign axi_if.rst_n = pins_if.rst_n;
+  assign axi_if.rst_sync_n = dut.rst_sync_n;
+  assign pins_if.rst_sync_n = dut.rst_sync_n;
+
+  // DESIGN
+  logic                  unused_arvalid;
+  logic [  AXI_ID_W-1:0] unused_arid;
+  logic [AXI_ADDR_W-1:0] unused_araddr;
+  logic [           7:0] unused_arlen;
+  logic [           2:0] unused_arsize;
+  logic [           1:0] unused_arburst;
+  logic                  unused_arlock;
+  logic [           3:0] unused_arcache;
+  logic [           2:0] unused_arprot;
+  logic [           3:0] unused_arqos;
+  logic                  unused_rready;
+
+  assign axi_if.arvalid = unused_arvalid;
+
+  kfs_top #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (pins_if.rst_n),
+      .adc_x_data   (pins_if.adc_x_data),
+      .adc_x_valid  (pins_if.adc_x_valid),
+      .adc_y_data   (pins_if.adc_y_data),
+      .adc_y_valid  (pins_if.adc_y_valid),
+      .apb_psel     (apb_if.psel),
+      .apb_penable  (apb_if.penable),
+      .apb_pwrite   (apb_if.pwrite),
+      .apb_paddr    (apb_if.paddr),
+      .apb_pwdata   (apb_if.pwdata),
+      .apb_pstrb    (apb_if.pstrb),
+      .apb_pprot    (apb_if.pprot),
+      .apb_prdata   (apb_if.prdata),
+      .apb_pready   (apb_if.pready),
+      .apb_pslverr  (apb_if.pslverr),
+      .m_axi_awvalid(axi_if.awvalid),
+      .m_axi_awready(axi_if.awready),
+      .m_axi_awid   (axi_if.awid),
+      .m_axi_awaddr (axi_if.awaddr),
+      .m_axi_awlen  (axi_if.awlen),
+      .m_axi_awsize (axi_if.awsize),
+      .m_axi_awburst(axi_if.awburst),
+      .m_axi_awlock (axi_if.awlock),
+      .m_axi_awcache(axi_if.awcache),
+      .m_axi_awprot (axi_if.awprot),
+      .m_axi_awqos  (axi_if.awqos),
+      .m_axi_wvalid (axi_if.wvalid),
+      .m_axi_wready (axi_if.wready),
+      .m_axi_wdata  (axi_if.wdata),
+      .m_axi_wstrb  (axi_if.wstrb),
+      .m_axi_wlast  (axi_if.wlast),
+      .m_axi_bvalid (axi_if.bvalid),
+      .m_axi_bready (axi_if.bready),
+      .m_axi_bid    (axi_if.bid),
+      .m_axi_bresp  (axi_if.bresp),
+      .m_axi_arvalid(unused_arvalid),
+      .m_axi_arready(1'b0),
+      .m_axi_arid   (unused_arid),
+      .m_axi_araddr (unused_araddr),
+      .m_axi_arlen  (unused_arlen),
+      .m_axi_arsize (unused_arsize),
+      .m_axi_arburst(unused_arburst),
+      .m_axi_arlock (unused_arlock),
+      .m_axi_arcache(unused_arcache),
+      .m_axi_arprot (unused_arprot),
+      .m_axi_arqos  (unused_arqos),
+      .m_axi_rvalid (1'b0),
+      .m_axi_rready (unused_rready),
+      .m_axi_rid    ('0),
+      .m_axi_rdata  ('0),
+      .m_axi_rresp  ('0),
+      .m_axi_rlast  (1'b0),
+      .pps          (pins_if.pps),
+      .noise_diode  (pins_if.noise_diode),
+      .irq          (pins_if.irq)
+  );
+
+  // MODELS
+  kfs_tb_config  config_file;
+  kfs_tb_random  reset_noise;
+  kfs_apb_host   apb;
+  kfs_axi_slave  axi;
+  kfs_scoreboard scoreboard;
+  kfs_host       host;
+
+  string         case_dir;
+  string         test_name = "scenario";
+  longint        run_cycles;
+  longint        poll_interval = 64;
+  longint        watchdog_cycles = WATCHDOG_CYCLES;
+  longint        scenario_next_cycle = -1;  // cycle of the next scenario APB access
+  bit            scenario_waiting = 0;
+  bit            run_over = 0;
+  bit            host_enabled = 1;
+  int unsigned   apb_line_count = 0;
+  int unsigned   apb_lines_played = 0;
+
+  // Scenario resets, cycle and length
+  longint reset_at[$];
+  longint reset_length[$];
+
+  // PIN DEFAULTS
+  task automatic drive_idle_adc();
+    pins_if.adc_x_valid = 1'b0;
+    pins_if.adc_y_valid = 1'b0;
+    pins_if.adc_x_data  = '0;
+    pins_if.adc_y_data  = '0;
+  endtask
+
+  task automatic drive_random_adc();
+    pins_if.adc_x_valid = 1'b1;
+    pins_if.adc_y_valid = 1'b1;
+    pins_if.adc_x_data  = {reset_noise.next(), reset_noise.next()};
+    pins_if.adc_y_data  = {reset_noise.next(), reset_noise.next()};
+  endtask
+
+  // ADC PLAYER
+  // Line k is driven for scenario cycle k. Past the last line both lanes are invalid.
+  task automatic play_adc();
+    int fd;
+    string path = {case_dir, "/adc.hex"};
+    logic [3:0] valid_bits;
+    logic [63:0] x_word;
+    logic [63:0] y_word;
+    longint line_count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error({"cannot open ", path});
+      return;
+    end
+    while (!run_over) begin
+      if ($fscanf(fd, "%h %h %h", valid_bits, x_word, y_word) == 3) begin
+        pins_if.adc_x_valid = valid_bits[1];
+        pins_if.adc_y_valid = valid_bits[0];
+        pins_if.adc_x_data  = x_word;
+        pins_if.adc_y_data  = y_word;
+        line_count++;
+      end else begin
+        drive_idle_adc();
+      end
+      @(negedge clk);
+    end
+    $fclose(fd);
+  endtask
+
+  // PPS PLAYER
+  task automatic play_pps();
+    int fd;
+    longint rise[$];
+    longint value;
+    string path = {case_dir, "/pps.txt"};
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error({"cannot open ", path});
+      return;
+    end
+    while ($fscanf(fd, "%d", value) == 1) rise.push_back(value);
+    $fclose(fd);
+    foreach (rise[i]) begin
+      while (pins_if.cycle < rise[i] && !run_over) @(negedge clk);
+      if (run_over) return;
+      pins_if.pps = 1'b1;
+      repeat (PPS_HIGH_CYCLES) @(negedge clk);
+      pins_if.pps = 1'b0;
+    end
+  endtask
+
+  // APB PLAYER
+  typedef struct {
+    longint                cycle;
+    bit                    write;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] mask;
+    bit                    error;
+    string                 text;
+  } apb_line_t;
+
+  function automatic bit load_apb(string path, ref apb_line_t lines[$]);
+    int fd;
+    string text;
+    string words[$];
+    apb_line_t line;
+    longint number;
+    logic [127:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 0;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      line.text  = trim(text);
+      line.error = 0;
+      line.mask  = '1;
+      if (words.size() >= 4 && parse_number(
+              words[0], number
+          ) && (words[1] == "W" || words[1] == "R") && parse_hex(
+              words[2], value
+          )) begin
+        line.cycle   = number;
+        line.write   = words[1] == "W";
+        line.address = value[APB_ADDR_W-1:0];
+        void'(parse_hex(words[3], value));
+        line.data = value[APB_DATA_W-1:0];
+        if (!line.write) begin
+          if (words.size() < 5 || !parse_hex(words[4], value)) begin
+            tb_error({path, ": read without mask: ", line.text});
+            continue;
+          end
+          line.mask = value[APB_DATA_W-1:0];
+        end
+        if (words.size() == (line.write ? 5 : 6)) begin
+          if (words[words.size()-1] != "E") tb_error({path, ": unknown field: ", line.text});
+          line.error = 1;
+        end else if (words.size() > (line.write ? 5 : 6)) begin
+          tb_error({path, ": too many fields: ", line.text});
+        end
+        lines.push_back(line);
+      end else begin
+        tb_error({path, ": bad line: ", line.text});
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  task automatic play_apb();
+    apb_line_t lines[$];
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    bit timed_out;
+    if (!load_apb({case_dir, "/apb.txt"}, lines)) begin
+      tb_error({"cannot open ", case_dir, "/apb.txt"});
+      return;
+    end
+    apb_line_count = lines.size();
+    foreach (lines[i]) begin
+      scenario_next_cycle = lines[i].cycle;
+      while (pins_if.cycle < lines[i].cycle && !run_over) @(negedge clk);
+      if (run_over) return;
+      scenario_waiting = 1;
+      apb.acquire();
+      scenario_waiting = 0;
+      if (run_over) begin
+        apb.release_bus();
+        return;
+      end
+      apb.transfer(lines[i].write, lines[i].address, lines[i].data, rdata, slverr, timed_out);
+      apb.release_bus();
+      apb.scenario_completions++;
+      apb_lines_played++;
+      if (timed_out) begin
+        tb_error($sformatf("APB line '%s': PREADY never rose", lines[i].text));
+        continue;
+      end
+      if (slverr != lines[i].error)
+        tb_error($sformatf(
+                 "APB line '%s' at cycle %0d: PSLVERR %0b, expected %0b",
+                 lines[i].text,
+                 pins_if.cycle,
+                 slverr,
+                 lines[i].error
+                 ));
+      if (!lines[i].write && ((rdata ^ lines[i].data) & lines[i].mask) != 0)
+        tb_error($sformatf(
+                 "APB line '%s' at cycle %0d: read 0x%08h, expected 0x%08h mask 0x%08h",
+                 lines[i].text,
+                 pins_if.cycle,
+                 rdata,
+                 lines[i].data,
+                 lines[i].mask
+                 ));
+    end
+    scenario_next_cycle = -1;
+  endtask
+
+  // HOST POLLING
+  task automatic run_host();
+    while (!run_over) begin
+      repeat (poll_interval) @(negedge clk);
+      if (run_over) break;
+      if (!host_enabled || pins_if.rst_n !== 1'b1 || pins_if.rst_sync_n !== 1'b1) continue;
+      // Scenario accesses go first, so they keep their cycles
+      if (scenario_waiting
+          || (scenario_next_cycle >= 0 && scenario_next_cycle < pins_if.cycle + 32))
+        continue;
+      host.poll(pins_if.cycle);
+    end
+  endtask
+
+  // RESETS FROM THE SCENARIO
+  // The ADC keeps playing through the reset. The host loses its ring state
+  // with the block, and the memory is cleared so that no stale line can pass
+  // for a record written after the reset.
+  task automatic play_resets();
+    foreach (reset_at[i]) begin
+      while (pins_if.cycle < reset_at[i] && !run_over) @(negedge clk);
+      if (run_over) return;
+      tb_note($sformatf("reset asserted at cycle %0d for %0d cycles", pins_if.cycle, reset_length[i]
+              ));
+      host_enabled  = 0;
+      pins_if.rst_n = 1'b0;
+      repeat (reset_length[i]) @(negedge clk);
+      pins_if.rst_n = 1'b1;
+      host.restart();
+      axi.memory.delete();
+      for (int r = 0; r < RINGS; r++) scoreboard.header_drops[r] = 0;
+      while (pins_if.rst_sync_n !== 1'b1) @(negedge clk);
+      host_enabled = 1;
+    end
+  endtask
+
+  // PREADY AND RESET
+  // PREADY stays low until the cycle after the internal reset releases.
+  int unsigned released_cycles = 0;
+
+  always @(posedge sample) begin
+    if (pins_if.rst_sync_n !== 1'b1) released_cycles = 0;
+    else if (released_cycles < 2) released_cycles++;
+    if (released_cycles < 2 && apb_if.pready !== 1'b0)
+      tb_error($sformatf(
+               "PREADY %b at cycle %0d, %0d cycles after the internal reset release",
+               apb_if.pready,
+               pins_if.cycle,
+               released_cycles
+               ));
+  end
+
+  // WATCHDOG
+  task automatic run_watchdog();
+    longint last_progress = 0;
+    longint quiet = 0;
+    while (!run_over) begin
+      @(negedge clk);
+      if (apb.scenario_completions + host.head_changes != last_progress) begin
+        last_progress = apb.scenario_completions + host.head_changes;
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+      if (quiet >= watchdog_cycles) begin
+        tb_error($sformatf(
+                 "watchdog: no APB completion and no published record for %0d cycles", quiet));
+        finish_test();
+      end
+    end
+  endtask
+
+  // NOISE DIODE LOG
+  int   diode_fd = 0;
+  logic diode_last = 1'b0;
+
+  always @(posedge sample) begin
+    if (diode_fd != 0 && pins_if.noise_diode !== diode_last) begin
+      $fdisplay(diode_fd, "%0d %0b", pins_if.cycle, pins_if.noise_diode);
+      diode_last = pins_if.noise_diode;
+    end
+  end
+
+  // UNIT BOUNDARY MONITORS
+  // Target measurements read the chain through the top's own wires.
+  int stokes_fd = 0;
+  int separate_fd = 0;
+
+  always @(posedge sample) begin
+    if (stokes_fd != 0 && dut.stokes_sk_frame.valid === 1'b1) begin
+      if (dut.stokes_sk_frame.frame_start === 1'b1)
+        $fdisplay(stokes_fd, "F %0h", dut.stokes_sk_frame.tag.spectrum);
+      $fdisplay(stokes_fd, "%064h", dut.stokes_sk_data);
+    end
+    if (separate_fd != 0 && dut.separate_stokes_frame.valid === 1'b1) begin
+      if (dut.separate_stokes_frame.frame_start === 1'b1)
+        $fdisplay(separate_fd, "F %0h", dut.separate_stokes_frame.tag.spectrum);
+      $fdisplay(separate_fd, "%036h %036h", dut.separate_stokes_x, dut.separate_stokes_y);
+    end
+  end
+
+  // SK FLAG MONITOR
+  longint sk_evaluated_channels = 0;
+  longint sk_flagged_channels = 0;
+
+  always @(posedge sample) begin
+    if (pins_if.rst_sync_n === 1'b1 && dut.sk_integrator_release.valid === 1'b1
+        && dut.sk_integrator_release.blanked !== 1'b1) begin
+      sk_evaluated_channels += CHANNELS_PER_CYCLE;
+      for (int i = 0; i < CHANNELS_PER_CYCLE; i++)
+      if (dut.sk_integrator_release.channel[i].flagged === 1'b1) sk_flagged_channels++;
+    end
+  end
+
+  // STATISTICS
+  task automatic check_stats();
+    int fd;
+    string text;
+    string words[$];
+    string path = {case_dir, "/expected_stats.txt"};
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] value;
+    longint expected;
+    bit slverr;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error({"cannot open ", path});
+      return;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      split_words(text, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 3 || words[1] != "=" || !parse_number(words[2], expected)) begin
+        tb_error({path, ": bad line: ", trim(text)});
+        continue;
+      end
+      if (!stat_address(words[0], address)) begin
+        tb_error({path, ": no register for counter ", words[0]});
+        continue;
+      end
+      apb.read(address, value, slverr);
+      if (slverr) tb_error($sformatf("counter %s at 0x%04h answered PSLVERR", words[0], address));
+      if (longint'(value) != (expected & 64'hFFFF_FFFF))
+        tb_error($sformatf("counter %s: expected %0d seen %0d", words[0], expected, value));
+      else $display("counter %s = %0d", words[0], value);
+    end
+    $fclose(fd);
+  endtask
+
+  // Drop counts in headers never exceed the dropped-record counters
+  task automatic check_drops();
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] value;
+    bit slverr;
+    for (int r = 0; r < RINGS; r++) begin
+      if (!dropped_address(r, address)) continue;
+      apb.read(address, value, slverr);
+      if (longint'(value) < scoreboard.header_drops[r])
+        tb_error(
+            $sformatf(
+            "ring %0d: headers report %0d drops, counter %0d", r, scoreboard.header_drops[r], value
+            ));
+    end
+  endtask
+
+  // END OF TEST
+  task automatic finish_test();
+    run_over = 1;
+    scoreboard.final_check();
+    $display("AXI: %0d bursts, %0d beats, %0d responses, peak %0d outstanding, %0d errors sent",
+             axi.burst_count, axi.beat_count, axi.response_count, axi.outstanding_peak,
+             axi.error_count_sent);
+    $display("SK monitor: %0d channel blocks evaluated, %0d flagged", sk_evaluated_channels,
+             sk_flagged_channels);
+    if (diode_fd != 0) $fclose(diode_fd);
+    if (stokes_fd != 0) $fclose(stokes_fd);
+    if (separate_fd != 0) $fclose(separate_fd);
+    if (error_count == 0) begin
+      $display("PASS: %s %s", test_name, case_dir);
+      $finish;
+    end else begin
+      $display("FAIL: %s %s, %0d errors", test_name, case_dir, error_count);
+      $fatal(1, "testbench errors");
+    end
+  endtask
+
+  // POWER-ON RESET EDGE
+  // An asynchronous reset acts in simulation only on its edge. From random
+  // initial state the internal reset may already read low at time 0, and the
+  // units would then keep random state until the first clock edge, so the
+  // internal reset is forced through one falling edge before rst_n falls.
+  initial begin
+    force dut.rst_sync_n = 1'b1;
+    #20;
+    force dut.rst_sync_n = 1'b0;
+    #130;
+    release dut.rst_sync_n;
+  end
+
+  // MAIN
+  initial begin
+    longint seed;
+    string text;
+    string parts[$];
+    string dump_path;
+    longint value;
+    logic [127:0] wide;
+
+    // A clean falling edge of rst_n, so asynchronous resets act before the first clock edge
+    pins_if.rst_n = 1'b1;
+    #100;
+    pins_if.rst_n = 1'b0;
+    pins_if.pps   = 1'b0;
+    drive_idle_adc();
+    apb_if.psel    = 1'b0;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite  = 1'b0;
+    apb_if.paddr   = '0;
+    apb_if.pwdata  = '0;
+    apb_if.pstrb   = '0;
+    apb_if.pprot   = '0;
+
+    if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "FAIL: +case_dir=<dir> missing");
+    void'($value$plusargs("test=%s", test_name));
+    config_file = new();
+    if (!config_file.load({case_dir, "/tb.cfg"}))
+      $fatal(1, "FAIL: cannot read %s/tb.cfg", case_dir);
+    if (config_file.require_int("log2_points") != longint'(LOG2_POINTS))
+      $fatal(
+          1,
+          "FAIL: case is for LOG2_POINTS %0d, testbench built for %0d",
+          config_file.get_int(
+              "log2_points", 0
+          ),
+          LOG2_POINTS
+      );
+    run_cycles = config_file.require_int("cycles");
+    seed = config_file.get_int("seed", 1);
+    if ($value$plusargs("poll=%d", value)) poll_interval = value;
+    if ($value$plusargs("error_print_limit=%d", value)) error_print_limit = 32'(value);
+    if ($value$plusargs("watchdog=%d", value)) watchdog_cycles = value;
+    watchdog_cycles = config_file.get_int("watchdog_cycles", watchdog_cycles);
+
+    reset_noise = new(seed ^ 64'h5EED_0001);
+    apb = new(apb_if);
+    axi = new(axi_if, seed ^ 64'h5EED_0002);
+    axi.ready_low_percent = int'(config_file.get_int("axi_ready_low_percent", 40));
+    axi.max_latency = int'(config_file.get_int("axi_max_latency", 768));
+    value = config_file.get_int("axi_error_burst", -1);
+    if (value >= 0) axi.error_bursts.push_back(value);
+    scoreboard = new();
+    host = new(apb, axi, scoreboard);
+    host.verbose = $test$plusargs("verbose");
+    for (int r = 0; r < RINGS; r++) begin
+      if (!parse_hex(config_file.get_string($sformatf("ring%0d_base", r), "0"), wide))
+        tb_error("tb.cfg: bad ring base");
+      host.base[r] = longint'(wide[63:0]);
+      if (!parse_hex(config_file.get_string($sformatf("ring%0d_size", r), "0"), wide))
+        tb_error("tb.cfg: bad ring size");
+      host.size[r] = longint'(wide[63:0]);
+      axi.window_base.push_back(host.base[r]);
+      axi.window_size.push_back(host.size[r]);
+      if (!scoreboard.load(r, $sformatf("%s/expected_ring%0d.txt", case_dir, r)))
+        tb_error($sformatf("cannot open %s/expected_ring%0d.txt", case_dir, r));
+    end
+    text = config_file.get_string("tail_policy", "follow");
+    if (text != "follow") begin
+      split_words(text, parts);
+      if (parts.size() == 2 && parts[0] == "hold_until_cycle" && parse_number(parts[1], value))
+        host.hold_until = value;
+      else tb_error({"tb.cfg: unknown tail_policy ", text});
+    end
+    if (config_file.has("reset_cycles")) begin
+      text = config_file.get_string("reset_cycles", "");
+      for (int i = 0; i < text.len(); i++) if (text[i] == "," || text[i] == ":") text[i] = " ";
+      split_words(text, parts);
+      for (int i = 0; i + 1 < parts.size(); i += 2) begin
+        longint length;
+        if (!parse_number(parts[i], value) || !parse_number(parts[i+1], length))
+          tb_error("tb.cfg: bad reset_cycles");
+        reset_at.push_back(value);
+        reset_length.push_back(length);
+      end
+    end
+    if ($value$plusargs("diode_log=%s", dump_path)) diode_fd = $fopen(dump_path, "w");
+    if ($value$plusargs("stokes_dump=%s", dump_path)) stokes_fd = $fopen(dump_path, "w");
+    if ($value$plusargs("separate_dump=%s", dump_path)) separate_fd = $fopen(dump_path, "w");
+    $display("case %s: LOG2_POINTS %0d, %0d cycles, seed %0d, AXI ready low %0d%%, latency %0d",
+             case_dir, LOG2_POINTS, run_cycles, seed, axi.ready_low_percent, axi.max_latency);
+
+    // Reset with samples arriving, then the start-up wait
+    fork
+      axi.run();
+    join_none
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      drive_random_adc();
+    end
+    @(negedge clk);
+    pins_if.rst_n = 1'b1;
+    drive_idle_adc();
+    repeat (STARTUP_CYCLES) @(negedge clk);
+    if (pins_if.rst_sync_n !== 1'b1)
+      tb_error("internal reset still asserted after the start-up wait");
+    cycle_origin = raw_cycle;
+
+    // Scenario cycle 0
+    fork
+      play_adc();
+      play_pps();
+      play_apb();
+      play_resets();
+      run_host();
+      run_watchdog();
+    join_none
+    if (test_name == "reset_probe") reset_probe();
+    while (pins_if.cycle < run_cycles) @(negedge clk);
+
+    if (apb_lines_played != apb_line_count)
+      tb_error(
+          $sformatf(
+          "only %0d of %0d APB lines played by the end of the run", apb_lines_played, apb_line_count
+          ));
+
+    // Counters as the run ends, then a final drain of the rings
+    scenario_waiting = 1;
+    check_stats();
+    host.poll(pins_if.cycle);
+    repeat (2 * poll_interval) @(negedge clk);
+    host.poll(pins_if.cycle);
+    check_drops();
+    finish_test();
+  end
+
+  // DIRECTED RESET PROBE
+  // Reset in mid-traffic, then one access in the first cycle after rst_n
+  // rises and one in the first cycle after the internal reset releases.
+  // The write must complete no earlier than cycle first_done
+  task automatic probe_write_read(string label, logic [APB_ADDR_W-1:0] address,
+                                  logic [APB_DATA_W-1:0] data, longint first_done,
+                                  longint last_done);
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    bit timed_out;
+    longint start = pins_if.cycle;
+    longint done;
+    apb.transfer(1, address, data, rdata, slverr, timed_out);
+    done = start + 1 + apb.last_wait;
+    if (timed_out) tb_error({label, ": write never completed"});
+    if (slverr) tb_error({label, ": write answered PSLVERR"});
+    if (done < first_done || done > last_done)
+      tb_error($sformatf(
+               "%s: write started in cycle %0d completed in cycle %0d, expected %0d to %0d",
+               label,
+               start,
+               done,
+               first_done,
+               last_done
+               ));
+    apb.transfer(0, address, '0, rdata, slverr, timed_out);
+    if (timed_out || slverr || rdata !== data)
+      tb_error($sformatf(
+               "%s: read back 0x%08h from 0x%04h, wrote 0x%08h", label, rdata, address, data));
+    tb_note($sformatf("%s: write started in cycle %0d, completed in cycle %0d", label, start, done
+            ));
+  endtask
+
+  task automatic reset_probe();
+    longint at = config_file.get_int("probe_cycle", run_cycles / 2);
+    longint bursts_before;
+    longint rise;
+    logic [APB_DATA_W-1:0] value;
+    bit slverr;
+    bit timed_out;
+    void'($value$plusargs("probe_cycle=%d", at));
+    while (pins_if.cycle < at) @(negedge clk);
+    apb.acquire();
+    host_enabled = 0;
+    run_over = 1;  // scenario players stop, the reset ends this run
+
+    // Mid-traffic reset, samples still arriving
+    pins_if.rst_n = 1'b0;
+    repeat (RESET_CYCLES) begin
+      drive_random_adc();
+      @(negedge clk);
+    end
+    // rst_n high from cycle R: internal release in R+2, PREADY low before R+3
+    pins_if.rst_n = 1'b1;
+    rise = pins_if.cycle;
+    drive_random_adc();
+    fork
+      begin
+        while (pins_if.rst_sync_n !== 1'b1 && pins_if.cycle < rise + 16) @(negedge clk);
+        if (pins_if.cycle != rise + 2)
+          tb_error(
+              $sformatf(
+              "internal reset released in cycle %0d, rst_n rose in cycle %0d", pins_if.cycle, rise
+              ));
+      end
+    join_none
+    probe_write_read("access in the first cycle after rst_n rises", probe_address(), 32'h5A5A_1000,
+                     rise + 3, rise + 3);
+
+    // Second reset, access once the internal reset is released
+    pins_if.rst_n = 1'b0;
+    repeat (RESET_CYCLES) begin
+      drive_random_adc();
+      @(negedge clk);
+    end
+    pins_if.rst_n = 1'b1;
+    while (pins_if.rst_sync_n !== 1'b1) begin
+      drive_random_adc();
+      @(negedge clk);
+    end
+    probe_write_read("access in the first cycle after the internal reset releases", probe_address(),
+                     32'h5A5A_2000, pins_if.cycle + 1, pins_if.cycle + 1);
+    apb.transfer(0, REG_ID, '0, value, slverr, timed_out);
+    if (timed_out || slverr || value !== ID_VALUE)
+      tb_error($sformatf("ID reads 0x%08h after reset", value));
+    apb.transfer(0, REG_STATUS, '0, value, slverr, timed_out);
+    if (timed_out || slverr || value !== 0)
+      tb_error($sformatf("STATUS reads 0x%08h after reset", value));
+
+    // Reset values after the reset
+    for (int r = 0; r < RINGS; r++) begin
+      apb.transfer(0, ring_head_address(r), '0, value, slverr, timed_out);
+      if (timed_out || slverr || value !== 0)
+        tb_error($sformatf("ring %0d head reads 0x%08h after reset", r, value));
+    end
+    apb.release_bus();
+    drive_idle_adc();
+
+    // Rings are disabled after reset, so the bus stays quiet
+    bursts_before = axi.burst_count + axi.bursts.size();
+    repeat (1000) @(negedge clk);
+    if (axi.burst_count + axi.bursts.size() != bursts_before)
+      tb_error("AXI writes after reset with both rings disabled");
+    scoreboard.expected[0].delete();  // only published records are judged here
+    scoreboard.expected[1].delete();
+    finish_test();
+  endtask
+
+endmodule

@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Reduced-size top-level suite: one build, then every scenario and the directed reset probe.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+export KFS_TB_LOG2=10
+jobs=${KFS_TB_JOBS:-2}
+
+# Scenarios the suite must run; a missing one fails
+cases=(
+  white_noise
+  tones_dc_nyquist
+  square_overflow
+  commit_running
+  late_arm
+  ring_full
+  axi_error
+  reset_mid_spectrum
+  stop_restart
+  valid_drop
+  taint_first_block
+  full_rate
+)
+# Cases at full size run from dv/tb/run_full.sh
+full_size=(full_size)
+for file in dv/tests/cases/*.py; do
+  [ -f "$file" ] || continue
+  name=$(basename "$file" .py)
+  [[ $name == _* ]] && continue
+  [[ " ${full_size[*]} " == *" $name "* ]] && continue
+  [[ " ${cases[*]} " == *" $name "* ]] || cases+=("$name")
+done
+
+mkdir -p build/top
+if ! dv/tb/build.sh "$KFS_TB_LOG2" rtl; then
+  echo "FAIL: top-level testbench did not build"
+  echo "0 passed, $((${#cases[@]} + 1)) failed"
+  exit 1
+fi
+
+# Directed reset probe runs on the first scenario's stimulus
+run_one() {
+  if [ "$1" = reset_probe ]; then
+    KFS_TB_LABEL=reset_probe dv/tb/run_case.sh white_noise +test=reset_probe
+    return
+  fi
+  dv/tb/run_case.sh "$1"
+}
+export -f run_one
+
+printf '%s\n' "${cases[@]}" reset_probe \
+  | xargs -P "$jobs" -I{} bash -c 'run_one {}' > build/top/suite.log 2>&1
+cat build/top/suite.log
+passed=$(grep -c '^PASS' build/top/suite.log)
+failed=$(grep -c '^FAIL' build/top/suite.log)
+echo "top-level: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -eq $((${#cases[@]} + 1)) ]
