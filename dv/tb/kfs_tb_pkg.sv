@@ -310,6 +310,7 @@ package kfs_tb_pkg;
     bit w_stalled = 0;
     kfs_axi_beat_t w_held;
     bit b_presented = 0;
+    bit reset_just_released = 1;
 
     function new(virtual kfs_axi_if axi_vif, bit [63:0] seed);
       vif = axi_vif;
@@ -435,6 +436,7 @@ package kfs_tb_pkg;
           tb_error($sformatf("AXI AWVALID %b WVALID %b during reset", vif.awvalid, vif.wvalid));
         aw_stalled = 0;
         w_stalled  = 0;
+        reset_just_released = 1;
         return;
       end
       if ($isunknown({vif.awvalid, vif.wvalid, vif.bready, vif.arvalid}))
@@ -481,8 +483,10 @@ package kfs_tb_pkg;
       w_held    = w;
 
       // Write response channel
-      if (vif.bready !== 1'b1)
+      // BREADY may rise one cycle after the internal reset releases
+      if (vif.bready !== 1'b1 && !reset_just_released)
         tb_error($sformatf("AXI BREADY %b out of reset, slave cycle %0d", vif.bready, cycle));
+      reset_just_released = 0;
       if (b_presented && vif.bready === 1'b1) begin
         void'(responses.pop_front());
         b_presented = 0;

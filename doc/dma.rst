@@ -1,0 +1,370 @@
+Output DMA (kfs_dma)
+====================
+
+The DMA moves two record streams into two host ring buffers over the AXI4
+write channels. Ring 0 takes the integrator records and ring 1 the filterbank
+records. Each stream has its own SRAM FIFO, so the pipeline never waits on the
+bus. A record is either published whole or dropped whole and counted.
+
+We count ring space in 16-byte words, the width of one AXI beat. Every address,
+length and pointer below that is given in bytes is a multiple of 16 unless
+stated otherwise.
+
+Ports
+-----
+
+============================  =========  =====================================================
+Port                          Direction  Meaning
+============================  =========  =====================================================
+``ring[r]``                   in         ring settings from control (``kfs_ring_cfg_t``)
+``integrator_dma_ctrl``       in         ring 0 record control (``kfs_record_ctrl_t``)
+``integrator_dma_data``       in         ring 0 beat, 72 bytes (``kfs_dump_data_t``)
+``integrator_dma_header``     in         ring 0 header, sampled on ``record_end``
+``filterbank_dma_ctrl``       in         ring 1 record control
+``filterbank_dma_data``       in         ring 1 beat, 16 bytes
+``filterbank_dma_header``     in         ring 1 header, sampled on ``record_end``
+``dma_ctrl_head[r]``          out        head byte offset of ring r
+``dma_ctrl_irq[r]``           out        one-cycle interrupt request of ring r
+``dma_ctrl_published_event``  out        one-cycle pulse per published record, per ring
+``dma_ctrl_dropped_event``    out        one-cycle pulse per dropped record, per ring
+``dma_ctrl_axi_error_event``  out        one-cycle pulse per error response
+``m_axi_aw*``, ``m_axi_w*``   out/in     AXI4 write address and data channels
+``m_axi_b*``                  in/out     AXI4 write response channel
+============================  =========  =====================================================
+
+Rings
+-----
+
+A ring occupies ``size`` bytes from ``base``. The base is 4 KB aligned and the
+size is a multiple of 4 KB, at least 4 KB. Both are changed by the host only
+while the ring is disabled. Two offsets, counted in bytes from the base,
+describe the contents:
+
+* head, written by the DMA (``dma_ctrl_head``), is the offset at which the
+  next record will start. Every byte from tail up to head belongs to published
+  records.
+* tail, written by the host, is the first byte the host has not consumed. The
+  host moves tail forward by whole records. Bits [3:0] of tail are ignored and
+  tail must be below size.
+
+The ring is empty when head equals tail. Offsets advance modulo the size, so a
+record that reaches the ring end continues at offset 0. A record occupies
+``W = ceil(length / 16)`` words from its start, contiguous modulo the size, and
+the next record starts right after it. The header is always at the record
+start, so it can also be split by the ring end. Nothing is padded at the ring
+end.
+
+Internally the DMA keeps a reserve offset R, the end of the last admitted
+record. R equals head when no record is admitted and unpublished. The free
+space in words is
+
+.. math::
+
+   F = (T - R - 1) \bmod S
+
+where T, R and S are tail, reserve offset and size in words. One word is kept
+unused so that a full ring never looks empty, so an idle ring with head equal
+to tail offers ``S - 1`` words.
+
+Ring start
+~~~~~~~~~~
+
+A ring is *active* from the first cycle in which its ``enable`` is set while
+the DMA holds none of its records. On that cycle head and R are loaded from
+tail, so the ring starts empty at the host's tail. The ring stops being active
+as soon as ``enable`` is cleared. Records already admitted when ``enable`` is
+cleared carry on and are published normally, and head keeps moving for them.
+If ``enable`` is set again before those records are gone, the ring becomes
+active once they are, and head and R are loaded from tail at that point. After
+reset head is 0 and both rings are inactive.
+
+Admission
+---------
+
+The decision is taken on a record's ``record_start`` beat, from the length
+sampled on that beat. The record is admitted when all of these hold:
+
+* the ring is active, no AXI error recovery is in progress, and the ring is
+  not in the three cycles in which a ring start or a recovery reloads R and F,
+* fewer than 16 records of the ring are admitted and not yet published or
+  dropped,
+* the length is more than 128 bytes, so the record has at least one payload
+  word,
+* ``W <= F``.
+
+An admitted record reserves its W words at once, so R moves to the record's
+end, and later records are checked against the space left. A record that fails
+any condition is dropped whole. Its beats are discarded and it is counted once.
+
+F follows tail writes and released reservations with a delay of up to five
+cycles. A record start in that window sees the smaller, older value of F, so
+the delay can only refuse a record, never overfill the ring.
+
+Input beats
+~~~~~~~~~~~
+
+A valid beat without an open record and without ``record_start`` is ignored.
+``abort`` ends the open record on the cycle it is asserted, and the data of
+that cycle is discarded. A ``record_start`` beat while a record is open, or on
+the cycle of an ``abort``, aborts the open record and is dropped itself, so
+both records are counted. Sources are expected to leave at least one cycle
+between an abort and the next record.
+
+Payload and FIFOs
+-----------------
+
+The payload is the concatenation of the beats, byte 0 in bits [7:0] of the
+first beat. Payload word k holds payload bytes 16k to 16k+15 and is written at
+record offset 128 + 16k. A ring 0 beat is 72 bytes, so two beats make nine
+words. When a ring 0 record ends after an odd number of beats, its last word
+holds 8 payload bytes and 8 zero bytes.
+
+The record must carry exactly ``W - 8`` payload words. A beat that would go
+past that count, or a ``record_end`` that leaves it short, aborts the record.
+
+Each stream has its own FIFO of 16-byte words. Both are built from two-port
+SRAM (``kfs_ram_1r1w``), so the input side writes and the AXI side reads on
+every cycle without conflict.
+
+=====  ===========================  ============================================
+Ring   Words                        Organization
+=====  ===========================  ============================================
+0      ``max(5N/128, 64)``          8 banks of 128-bit words, word k in bank
+                                    k mod 8, row k div 8. A 72-byte beat gives
+                                    4 or 5 words, which land in distinct banks,
+                                    and the AXI side reads one bank per cycle.
+1      ``max(N/128, 128)``          one bank of 128-bit words
+=====  ===========================  ============================================
+
+At LOG2_POINTS 17 this is 80 KB and 16 KB. The ring 0 FIFO holds one
+channel-block dump (``9N/16`` bytes) with ``N/16`` bytes to spare, because the
+integrator delivers a dump at 72 bytes per cycle and the bus takes at most 16.
+The floors keep at least four full bursts at the smallest sizes.
+
+A beat whose words do not fit in the FIFO aborts its record (FIFO overflow).
+Words are freed as their W beats are sent, not when the response returns,
+because a record that fails on the bus is discarded rather than sent again.
+
+Aborted records
+~~~~~~~~~~~~~~~
+
+A record ends aborted on source ``abort``, on FIFO overflow, on a length
+mismatch, on a ``record_start`` while it is open, and when no header slot is
+free at its ``record_end`` (two headers per ring wait for the bus). An aborted
+record is dropped and counted. Words of it that are already in the FIFO are
+still written to the ring, because its bursts may already be on the bus, but
+they land in space that is no longer reserved and that the host does not own.
+R moves back to the aborted record's start, so the next record takes its
+place, and its header is never written. Write order on one AXI ID keeps the
+later record's data after the aborted one's.
+
+Header
+------
+
+The source's ``kfs_header_t`` is sampled on the ``record_end`` beat. The DMA
+replaces these fields and keeps the rest as given:
+
+==================  ===========================================================
+Field               Value
+==================  ===========================================================
+``record_type``     0 on ring 0, 1 on ring 1
+``version``         1
+``magic``           ``16'h4B46``
+``length``          the length sampled on ``record_start``, zero-extended
+``drop_count``      records of this ring dropped since the previous record of
+                    this ring whose header was taken, see below
+==================  ===========================================================
+
+Each ring has a drop counter. Every dropped record adds one. When an admitted
+record completes, its header takes the counter value and the counter restarts
+from zero. When an AXI error discards a record whose header was taken, the
+counter gets back that header's count plus one for the record itself. So the
+drop counts of the published headers plus the counter always add up to the
+number of dropped records of the ring. The counter is not cleared when a ring
+stops.
+
+The header is written as its own bursts after every payload burst of the
+record, into the first 128 bytes of the record's space (8 words, word 0 is
+bits [127:0] of the header).
+
+AXI write master
+----------------
+
+=================  ========================================================
+Signal             Value
+=================  ========================================================
+``m_axi_awid``     0
+``m_axi_awlen``    burst beats minus 1, 0 to 15
+``m_axi_awsize``   4 (16 bytes)
+``m_axi_awburst``  1 (INCR)
+``m_axi_awlock``   0
+``m_axi_awcache``  ``4'b0010`` (normal, non-cacheable, non-bufferable)
+``m_axi_awprot``   ``3'b010`` (unprivileged, non-secure, data)
+``m_axi_awqos``    0
+``m_axi_wstrb``    all ones
+``m_axi_bready``   0 during reset and in the first cycle after it, then 1
+=================  ========================================================
+
+The non-bufferable cache attribute makes the response come from the memory
+itself, which publication relies on.
+
+Bursts are cut from each record's words in order, payload first and the header
+last. A burst starts at the current word and takes the smallest of 16 words,
+the words left in the payload or header, and the words left before the next
+4 KB boundary of the ring offset. Because the base is 4 KB aligned and the
+size is a multiple of 4 KB, the ring end is such a boundary too, and the next
+burst restarts at offset 0. A payload burst is offered only when all of its
+words are in the FIFO, and a header burst only once the record has ended. The
+last payload burst of an aborted record takes the words the FIFO has for it.
+
+The two rings offer bursts to one arbiter, which grants round-robin at burst
+granularity. At most 32 bursts are outstanding (AW accepted, B not yet
+received). An AW is issued only while fewer than three accepted bursts wait for
+their write data. Without this limit a ring with a full FIFO would take every
+outstanding slot within a few cycles, and the other ring would wait a whole
+response latency for its next burst. Write data for a burst are sent only after
+its AW handshake, in AW order, with ``m_axi_wlast`` on beat ``awlen``.
+``m_axi_bid`` is not checked, because one ID is used and responses return in
+order.
+
+Publication
+-----------
+
+A record is published when the response to its last header burst returns
+OKAY. Every earlier response of the record has returned OKAY by then, because
+any error response starts recovery first. On publication head moves to the
+record's end and ``dma_ctrl_published_event[r]`` pulses once. Records of a ring
+publish in order. Responses are OKAY (0) or EXOKAY (1) for success, and SLVERR
+(2) or DECERR (3) for an error.
+
+AXI error
+---------
+
+On an error response, for either ring, the DMA:
+
+1. pulses ``dma_ctrl_axi_error_event`` for every error response,
+2. issues no new AW, sends the write data of bursts whose AW was accepted,
+   and waits until every outstanding response has returned,
+3. aborts the open record of each stream and drops every record that starts
+   during recovery,
+4. discards every admitted, unpublished record of both rings, one per cycle,
+   each counted as dropped,
+5. empties both FIFOs and header slots, moves R back to head and recomputes F,
+6. resumes with the next record start.
+
+Records published before the error stay published. From the error response on,
+no record is published until recovery ends, even if the responses to its own
+bursts are OKAY, so every record that was unpublished at the error is
+discarded. The host sees the error through the event, which control counts and
+turns into an interrupt.
+
+Interrupt coalescing
+--------------------
+
+Each ring counts the records published since its last request. A one-cycle
+pulse on ``dma_ctrl_irq[r]`` is raised when that count reaches
+``max(irq_count, 1)``, or when ``irq_timeout`` is not zero and ``irq_timeout``
+cycles have passed since the first publication the count holds. The pulse
+comes one cycle after the condition, and the count and timer restart then. A
+publication on the cycle of the pulse starts the next count.
+
+Events
+------
+
+``dma_ctrl_published_event[r]`` pulses once per published record, one cycle
+after head moves. Dropped records are queued in a small counter and leave as
+one pulse per cycle on ``dma_ctrl_dropped_event[r]``, because an error can
+discard several records at once. Every record that begins on a stream is either
+published or dropped, exactly once.
+
+Reset
+-----
+
+Reset abandons every record that is not yet published, and clears the FIFOs,
+the outstanding count, the drop counters and head. While the internal reset is
+asserted ``m_axi_awvalid`` and ``m_axi_wvalid`` are low, because they come
+straight from reset flops. After reset both rings are inactive until the host
+enables them.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dma/run.sh``) drives both streams with records
+from its own generator, each carrying a serial number in
+``first_spectrum_lo``. An AXI4 memory slave holds AWREADY and WREADY low on
+40% of cycles at random and answers each burst in order, 0 to 768 cycles after
+its last beat. A host model follows head, checks every published record word
+by word against the generator (header fields filled by the DMA included), and
+writes tail. The slave also flags any write into published, unconsumed bytes.
+Every test checks that the records sent equal the records published plus the
+dropped events, and that each header's ``drop_count`` equals the serial gap to
+the previous published record of its ring. The bound checker
+(``kfs_dma_checker``) runs in every test.
+
+==================  ==========================================================
+Test                What it adds
+==================  ==========================================================
+``random``          moderate random traffic on both rings, 16 KB and 8 KB
+                    rings, so records wrap and bursts split at 4 KB and at the
+                    ring end; no drop allowed
+``overload``        more traffic than the bus carries; drops are required
+``ring_full``       the host holds tail for 60,000 cycles, so both rings stay
+                    full across many records, then frees them
+``fifo_overflow``   AWREADY held low for 10,000 cycles while long records
+                    arrive at full beat rate
+``source_abort``    30% of records aborted by the source at a random beat
+``axi_error``       two SLVERR responses, each on a burst accepted with 32
+                    bursts outstanding from both rings
+``reset``           reset in mid-traffic, AXI valids checked low during reset
+                    and in the first cycle after it, then both rings restarted
+``throughput``      LOG2_POINTS 14, ring 1 at 4 bytes per cycle and ring 0
+                    integrator dumps at L = 64, with 40% ready-low and late
+                    responses; no drop allowed
+==================  ==========================================================
+
+The run on fixed seeds gives these results (LOG2_POINTS 10 unless stated).
+
+=================================  ==================  ================  ===========
+Test and seed                      Published (0 / 1)   Dropped (0 / 1)   Outstanding
+=================================  ==================  ================  ===========
+``random`` 1                       60 / 120            0 / 0             up to 16
+``axi_error`` 8                    64 / 130            236 / 470         32 at both errors
+``throughput`` 10, LOG2_POINTS 14  2 / 128             0 / 0             up to 32
+=================================  ==================  ================  ===========
+
+The ``axi_error`` load exceeds what the bus carries, so that 32 bursts are
+outstanding when the errors are injected, and most of its drops are FIFO
+overflows.
+
+The formal harness (``formal/dma``) runs SymbiYosys with the ``abc bmc3``
+engine at LOG2_POINTS 10, with 4 KB rings, free sources and a bus model that
+answers only bursts whose last beat it has taken. It checks outstanding-write
+tracking (never more than 32 bursts, and the internal count never below the
+bus count) and record atomicity (head moves only after an OKAY response or at
+a ring start, stays 16-byte aligned and inside the ring, and a publication
+event always follows an OKAY response), plus AW stability, the 4 KB rule and
+the valids during reset. The same rules are concurrent assertions in the
+checker. Every proof is bounded:
+
+==========  ====================================================  ===========
+Task        Environment                                           Depth
+==========  ====================================================  ===========
+``bmc``     free sources on both rings, free ready and responses  28 cycles
+``narrow``  ring 0 idle, bus always ready, ring 1 records of 144  44 cycles
+            bytes, free responses
+``reach``   as ``narrow``, expected to fail                       step 38
+==========  ====================================================  ===========
+
+The ``reach`` task fails on purpose at the first publication, at step 38, so
+the ``narrow`` bound covers the first publications. The free environment
+cannot reach a publication within its bound, so it covers the bus and
+outstanding rules only.
+
+Timing
+------
+
+Pointer arithmetic is 28 bits wide in words, and the 64-bit AW address is
+formed over two register stages, low half first. RAM outputs are registered
+before the bank select. The free-space register is the only loop that admits a
+record in one cycle. The decision is one 28-bit compare, and the update adds
+the pending credit in the same three-operand sum.

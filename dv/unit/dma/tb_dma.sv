@@ -1,0 +1,848 @@
+// Unit testbench for kfs_dma with an AXI4 memory slave, record sources and host models.
+module tb_dma;
+  import kfs_pkg::*;
+
+  parameter int unsigned LOG2_POINTS = 10;
+  localparam int unsigned POINTS = 1 << LOG2_POINTS;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT SIGNALS
+  kfs_ring_cfg_t [RINGS-1:0]       ring;
+  kfs_ring_cfg_t [RINGS-1:0]       ring_setup;
+  logic          [RINGS-1:0][31:0] host_tail;
+  bit                              host_restart = 1'b0;
+
+  always_comb begin
+    ring = ring_setup;
+    for (int r = 0; r < RINGS; r++) ring[r].tail = host_tail[r];
+  end
+  kfs_record_ctrl_t                          ctrl0;
+  kfs_dump_data_t                            data0;
+  kfs_header_t                               header0;
+  kfs_record_ctrl_t                          ctrl1;
+  logic             [  AXI_DATA_W-1:0]       data1;
+  kfs_header_t                               header1;
+  logic             [       RINGS-1:0][31:0] head;
+  logic             [       RINGS-1:0]       irq;
+  logic             [       RINGS-1:0]       published_event;
+  logic             [       RINGS-1:0]       dropped_event;
+  logic                                      axi_error_event;
+
+  logic                                      awvalid;
+  logic                                      awready;
+  logic             [    AXI_ID_W-1:0]       awid;
+  logic             [  AXI_ADDR_W-1:0]       awaddr;
+  logic             [             7:0]       awlen;
+  logic             [             2:0]       awsize;
+  logic             [             1:0]       awburst;
+  logic                                      awlock;
+  logic             [             3:0]       awcache;
+  logic             [             2:0]       awprot;
+  logic             [             3:0]       awqos;
+  logic                                      wvalid;
+  logic                                      wready;
+  logic             [  AXI_DATA_W-1:0]       wdata;
+  logic             [AXI_DATA_W/8-1:0]       wstrb;
+  logic                                      wlast;
+  logic                                      bvalid;
+  logic                                      bready;
+  logic             [    AXI_ID_W-1:0]       bid;
+  logic             [             1:0]       bresp;
+
+  kfs_dma #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ring                    (ring),
+      .integrator_dma_ctrl     (ctrl0),
+      .integrator_dma_data     (data0),
+      .integrator_dma_header   (header0),
+      .filterbank_dma_ctrl     (ctrl1),
+      .filterbank_dma_data     (data1),
+      .filterbank_dma_header   (header1),
+      .dma_ctrl_head           (head),
+      .dma_ctrl_irq            (irq),
+      .dma_ctrl_published_event(published_event),
+      .dma_ctrl_dropped_event  (dropped_event),
+      .dma_ctrl_axi_error_event(axi_error_event),
+      .m_axi_awvalid           (awvalid),
+      .m_axi_awready           (awready),
+      .m_axi_awid              (awid),
+      .m_axi_awaddr            (awaddr),
+      .m_axi_awlen             (awlen),
+      .m_axi_awsize            (awsize),
+      .m_axi_awburst           (awburst),
+      .m_axi_awlock            (awlock),
+      .m_axi_awcache           (awcache),
+      .m_axi_awprot            (awprot),
+      .m_axi_awqos             (awqos),
+      .m_axi_wvalid            (wvalid),
+      .m_axi_wready            (wready),
+      .m_axi_wdata             (wdata),
+      .m_axi_wstrb             (wstrb),
+      .m_axi_wlast             (wlast),
+      .m_axi_bvalid            (bvalid),
+      .m_axi_bready            (bready),
+      .m_axi_bid               (bid),
+      .m_axi_bresp             (bresp)
+  );
+
+  bind kfs_dma kfs_dma_checker #(.LOG2_POINTS(LOG2_POINTS)) u_checker (.*);
+
+  // TEST SETTINGS
+  string test_name;
+  int unsigned seed;
+  int unsigned aw_low_percent = 40;
+  int unsigned w_low_percent = 40;
+  int unsigned latency_min = 0;
+  int unsigned latency_max = 768;
+  longint unsigned max_cycles = 400000;
+  int unsigned records_per_ring[RINGS] = '{40, 60};
+  int unsigned beats_min[RINGS] = '{1, 1};
+  int unsigned beats_max[RINGS] = '{12, 40};
+  int unsigned beat_gap_percent[RINGS] = '{20, 30};
+  int unsigned record_gap_max[RINGS] = '{200, 100};
+  int unsigned record_gap_min[RINGS] = '{0, 0};
+  int unsigned abort_percent[RINGS] = '{0, 0};
+  longint unsigned ring_size[RINGS] = '{16384, 8192};
+  longint unsigned ring_base[RINGS] = '{64'h0000_0001_2340_0000, 64'h0000_0000_8000_1000};
+  int unsigned host_delay_max[RINGS] = '{200, 200};
+  longint unsigned host_hold_until[RINGS] = '{0, 0};
+  longint unsigned aw_stall_from = 0;
+  longint unsigned aw_stall_to = 0;
+  bit full_rate = 1'b0;
+  bit expect_no_drop = 1'b0;
+  bit expect_drops = 1'b0;
+  int unsigned error_bursts = 0;  // errors to inject when 32 bursts are outstanding
+  longint unsigned error_after = 0;
+  longint unsigned reset_at = 0;
+  int unsigned irq_count_setting[RINGS] = '{3, 5};
+  int unsigned irq_timeout_setting[RINGS] = '{3000, 0};
+
+  int unsigned errors = 0;
+  int slave_seed = 1;
+  bit verbose = 1'b0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR @%0d: %s", cycle, message);
+  endfunction
+
+  // RECORD GENERATOR
+  // Every record carries its serial number in first_spectrum_lo.
+  typedef logic [AXI_DATA_W-1:0] word_t;
+
+  class record_c;
+    int unsigned              ring;
+    int unsigned              serial;
+    int unsigned              beats;
+    int unsigned              length;
+    logic        [DUMP_W-1:0] beat_data  [$];
+    word_t                    payload    [$];
+    kfs_header_t              header;
+    bit                       abort;
+    int unsigned              abort_beat;
+  endclass
+
+  record_c sent_record[RINGS][int unsigned];
+  int unsigned next_serial[RINGS] = '{1, 1};
+
+  function automatic int unsigned random_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic record_c make_record(int unsigned r, int unsigned beats);
+    record_c     rec = new();
+    byte         stream                                              [$];
+    int unsigned beat_bytes = (r == 0) ? DUMP_W / 8 : AXI_DATA_W / 8;
+    rec.ring   = r;
+    rec.serial = next_serial[r]++;
+    rec.beats  = beats;
+    for (int b = 0; b < beats; b++) begin
+      logic [DUMP_W-1:0] value;
+      for (int k = 0; k < DUMP_W / 32; k++) value[k*32+:32] = $urandom;
+      if (r == 1) value[DUMP_W-1:AXI_DATA_W] = '0;
+      rec.beat_data.push_back(value);
+      for (int k = 0; k < beat_bytes; k++) stream.push_back(value[k*8+:8]);
+    end
+    while (stream.size() % 16 != 0) stream.push_back(8'h00);
+    for (int w = 0; w < stream.size() / 16; w++) begin
+      word_t word;
+      for (int k = 0; k < 16; k++) word[k*8+:8] = stream[w*16+k];
+      rec.payload.push_back(word);
+    end
+    rec.length = HEADER_BYTES + beats * beat_bytes;
+    begin
+      logic [HEADER_W-1:0] bits;
+      for (int k = 0; k < HEADER_W / 32; k++) bits[k*32+:32] = $urandom;
+      rec.header = kfs_header_t'(bits[$bits(kfs_header_t)-1:0]);
+    end
+    rec.header.first_spectrum_lo = rec.serial;
+    rec.header.first_spectrum_hi = 16'(r);
+    rec.abort = ($urandom % 100) < abort_percent[r];
+    rec.abort_beat = $urandom % beats;
+    sent_record[r][rec.serial] = rec;
+    return rec;
+  endfunction
+
+  // SOURCES
+  int unsigned sent_count             [RINGS];
+  int unsigned aborted_count          [RINGS];
+  bit          sources_done           [RINGS];
+  bit          in_reset = 1'b1;
+  bit          rebase                 [RINGS] = '{1'b0, 1'b0};
+  bit          resumed                [RINGS] = '{1'b0, 1'b0};
+  int unsigned first_cycle_starts = 0;
+  event        reset_release;
+
+  task automatic drive_idle(int unsigned r);
+    if (r == 0) ctrl0 <= '0;
+    else ctrl1 <= '0;
+  endtask
+
+  task automatic drive_beat(int unsigned r, record_c rec, int unsigned b);
+    kfs_record_ctrl_t c;
+    c              = '0;
+    c.valid        = 1'b1;
+    c.record_start = b == 0;
+    c.record_end   = b == rec.beats - 1;
+    c.length       = RECORD_LENGTH_W'(rec.length);
+    if (r == 0) begin
+      ctrl0   <= c;
+      data0   <= rec.beat_data[b];
+      header0 <= (b == rec.beats - 1) ? rec.header : kfs_header_t'($urandom);
+    end else begin
+      ctrl1   <= c;
+      data1   <= rec.beat_data[b][AXI_DATA_W-1:0];
+      header1 <= (b == rec.beats - 1) ? rec.header : kfs_header_t'($urandom);
+    end
+  endtask
+
+  task automatic drive_abort(int unsigned r);
+    kfs_record_ctrl_t c;
+    c       = '0;
+    c.abort = 1'b1;
+    if (r == 0) ctrl0 <= c;
+    else ctrl1 <= c;
+  endtask
+
+  // One record with random gaps, or an abort at its chosen beat. A reset cuts
+  // the record short, and the next record then starts on the first cycle
+  // after reset.
+  task automatic send_record(int unsigned r, record_c rec, int unsigned gap_percent,
+                             int unsigned interval);
+    for (int unsigned b = 0; b < rec.beats; b++) begin
+      if (b == 0 && resumed[r]) begin
+        resumed[r] = 1'b0;
+        drive_beat(r, rec, 0);
+        sent_count[r]++;
+        first_cycle_starts++;
+        last_serial[r] = rec.serial - 1;
+        rebase[r]      = 1'b0;
+        continue;
+      end
+      if (interval > 1) begin
+        repeat (interval - 1) begin
+          @(posedge clk);
+          drive_idle(r);
+        end
+      end else begin
+        while (($urandom % 100) < gap_percent && !in_reset) begin
+          @(posedge clk);
+          drive_idle(r);
+        end
+      end
+      if (in_reset) begin
+        drive_idle(r);
+        @(reset_release);
+        resumed[r] = 1'b1;
+        return;
+      end
+      @(posedge clk);
+      if (rec.abort && b == rec.abort_beat && b != 0) begin
+        drive_abort(r);
+        aborted_count[r]++;
+        break;
+      end
+      drive_beat(r, rec, b);
+      if (b == 0 && !in_reset && rst_n) begin
+        sent_count[r]++;
+        if (rebase[r]) begin
+          last_serial[r] = rec.serial - 1;
+          rebase[r]      = 1'b0;
+        end
+      end
+    end
+    @(posedge clk);
+    drive_idle(r);
+  endtask
+
+  task automatic random_source(int unsigned r);
+    for (int unsigned i = 0; i < records_per_ring[r]; i++) begin
+      record_c rec = make_record(r, random_range(beats_min[r], beats_max[r]));
+      if (!resumed[r]) begin
+        repeat (random_range(
+            record_gap_min[r], record_gap_max[r]
+        )) begin
+          @(posedge clk);
+          drive_idle(r);
+          if (in_reset) begin
+            @(reset_release);
+            resumed[r] = 1'b1;
+            break;
+          end
+        end
+      end
+      send_record(r, rec, beat_gap_percent[r], 1);
+    end
+    sources_done[r] = 1'b1;
+  endtask
+
+  // Integrator records at L = 64 and filterbank records at 4 bytes per cycle
+  task automatic rate_source(int unsigned r);
+    for (int unsigned i = 0; i < records_per_ring[r]; i++) begin
+      if (r == 1) begin
+        record_c rec = make_record(1, POINTS / 32);
+        send_record(1, rec, 0, 4);
+      end else begin
+        record_c rec = make_record(0, POINTS / 8);
+        int unsigned dump_beats = POINTS / 128;
+        int unsigned dump_period = 4 * POINTS / 8;
+        for (int unsigned block = 0; block < 16; block++) begin
+          longint unsigned block_start = cycle;
+          for (int unsigned b = 0; b < dump_beats; b++) begin
+            @(posedge clk);
+            drive_beat(0, rec, block * dump_beats + b);
+            if (block == 0 && b == 0) sent_count[0]++;
+          end
+          @(posedge clk);
+          drive_idle(0);
+          while (cycle < block_start + dump_period) @(posedge clk);
+        end
+      end
+    end
+    sources_done[r] = 1'b1;
+  endtask
+
+  // AXI SLAVE
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     index;
+    int unsigned     outstanding_at_accept;
+    bit              both_rings;
+  } aw_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [1:0]      resp;
+  } b_t;
+
+  word_t           memory                [longint unsigned];
+  aw_t             aw_queue              [    $];
+  b_t              b_queue               [    $];
+  int unsigned     w_beat = 0;
+  int unsigned     aw_index = 0;
+  int unsigned     slave_outstanding = 0;
+  int unsigned     ring_outstanding      [RINGS] = '{0, 0};
+  int              burst_ring_queue      [    $];
+  longint unsigned last_b_due = 0;
+  int unsigned     errors_injected = 0;
+  int unsigned     errors_seen = 0;
+  int unsigned     split_4k = 0;
+  int unsigned     split_ring_end = 0;
+  int unsigned     max_outstanding = 0;
+  bit              error_armed = 1'b0;
+
+  function automatic int ring_of(longint unsigned addr);
+    for (int r = 0; r < RINGS; r++) begin
+      if (addr >= ring_base[r] && addr < ring_base[r] + ring_size[r]) return r;
+    end
+    return -1;
+  endfunction
+
+  // Published and unconsumed bytes must never be written
+  function automatic void check_owned(longint unsigned addr);
+    int r = ring_of(addr);
+    longint unsigned offset, tail, head_offset;
+    if (r < 0) begin
+      fail($sformatf("write outside both rings at %h", addr));
+      return;
+    end
+    offset      = addr - ring_base[r];
+    tail        = ring[r].tail;
+    head_offset = head[r];
+    if (tail <= head_offset) begin
+      if (offset >= tail && offset < head_offset)
+        fail($sformatf("ring %0d write into published bytes at %h", r, offset));
+    end else begin
+      if (offset >= tail || offset < head_offset)
+        fail($sformatf("ring %0d write into published bytes at %h", r, offset));
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bresp   <= 2'b00;
+      bid     <= '0;
+      aw_queue.delete();
+      b_queue.delete();
+      burst_ring_queue.delete();
+      w_beat            = 0;
+      slave_outstanding = 0;
+      ring_outstanding  = '{0, 0};
+    end else begin
+      // Address
+      if (awvalid && awready) begin
+        aw_t a;
+        int  r;
+        r       = ring_of(awaddr);
+        a.addr  = awaddr;
+        a.len   = awlen;
+        a.index = aw_index++;
+        slave_outstanding++;
+        if (r >= 0) begin
+          ring_outstanding[r]++;
+          burst_ring_queue.push_back(r);
+          if (awaddr + (awlen + 1) * 16 == ring_base[r] + ring_size[r]) split_ring_end++;
+        end
+        if (awlen != 15 && ((awaddr + (awlen + 1) * 16) % 4096) == 0) split_4k++;
+        a.outstanding_at_accept = slave_outstanding;
+        a.both_rings = ring_outstanding[0] > 0 && ring_outstanding[1] > 0;
+        if (slave_outstanding > max_outstanding) max_outstanding = slave_outstanding;
+        aw_queue.push_back(a);
+      end
+
+      // Data
+      if (wvalid && wready) begin
+        if (aw_queue.size() == 0) begin
+          fail("write data without an accepted address");
+        end else begin
+          longint unsigned addr;
+          addr = aw_queue[0].addr + w_beat * 16;
+          check_owned(addr);
+          memory[addr>>4] = wdata;
+          if (wlast != (w_beat == aw_queue[0].len)) fail("WLAST on the wrong beat");
+          if (wstrb != '1) fail("WSTRB not all ones");
+          if (wlast) begin
+            b_t  b;
+            aw_t a;
+            a      = aw_queue.pop_front();
+            b.resp = 2'b00;
+            if (error_armed && a.outstanding_at_accept == AXI_OUTSTANDING_MAX && a.both_rings
+                && cycle > error_after && errors_injected < error_bursts) begin
+              b.resp = 2'b10;
+              errors_injected++;
+              error_after = cycle + 5000;
+              $display("note @%0d: error response injected on burst %0d with %0d outstanding",
+                       cycle, a.index, a.outstanding_at_accept);
+            end
+            b.due = cycle + latency_min +
+                ($unsigned($random(slave_seed)) % (latency_max - latency_min + 1));
+            if (b.due <= last_b_due) b.due = last_b_due + 1;
+            last_b_due = b.due;
+            b_queue.push_back(b);
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+
+      // Response
+      if (bvalid && bready) begin
+        int r;
+        r = burst_ring_queue.pop_front();
+        bvalid <= 1'b0;
+        slave_outstanding--;
+        ring_outstanding[r]--;
+        void'(b_queue.pop_front());
+      end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+        bvalid <= 1'b1;
+        bresp  <= b_queue[0].resp;
+      end
+
+      awready <= ($unsigned(
+          $random(slave_seed)
+      ) % 100) >= aw_low_percent && !(cycle >= aw_stall_from && cycle < aw_stall_to);
+      wready <= ($unsigned($random(slave_seed)) % 100) >= w_low_percent;
+    end
+  end
+
+  // HOST
+  longint unsigned tail_offset               [RINGS] = '{0, 0};
+  longint unsigned next_consume              [RINGS] = '{0, 0};
+  int unsigned     published_count           [RINGS];
+  int unsigned     dropped_count             [RINGS];
+  int unsigned     host_records              [RINGS];
+  int unsigned     last_serial               [RINGS] = '{0, 0};
+  int unsigned     published_after_error = 0;
+
+  function automatic word_t read_word(int unsigned r, longint unsigned offset);
+    longint unsigned addr = ring_base[r] + (offset % ring_size[r]);
+    if (!memory.exists(addr >> 4)) return 'x;
+    return memory[addr>>4];
+  endfunction
+
+  // Check one published record against the generator and return its size
+  function automatic longint unsigned consume(int unsigned r);
+    logic            [HEADER_W-1:0] header_bits;
+    kfs_header_t                    seen;
+    kfs_header_t                    expect_header;
+    record_c                        rec;
+    longint unsigned                words;
+    for (int w = 0; w < 8; w++) header_bits[w*128+:128] = read_word(r, tail_offset[r] + w * 16);
+    seen  = kfs_header_t'(header_bits[$bits(kfs_header_t)-1:0]);
+    words = (longint'(seen.length) + 15) / 16;
+    if (seen.magic !== HEADER_MAGIC || seen.version !== HEADER_VERSION) begin
+      fail($sformatf("ring %0d bad magic or version at offset %h", r, tail_offset[r]));
+      return 8;
+    end
+    if (!sent_record[r].exists(seen.first_spectrum_lo)) begin
+      fail($sformatf("ring %0d unknown record %0d", r, seen.first_spectrum_lo));
+      return words;
+    end
+    rec = sent_record[r][seen.first_spectrum_lo];
+    if (rec.abort && rec.abort_beat != 0)
+      fail($sformatf("ring %0d aborted record %0d published", r, rec.serial));
+    if (rec.serial <= last_serial[r])
+      fail($sformatf("ring %0d record %0d out of order", r, rec.serial));
+    expect_header             = rec.header;
+    expect_header.record_type = 8'(r);
+    expect_header.version     = HEADER_VERSION;
+    expect_header.magic       = HEADER_MAGIC;
+    expect_header.length      = rec.length;
+    expect_header.drop_count  = rec.serial - last_serial[r] - 1;
+    if (seen !== expect_header) begin
+      fail($sformatf(
+           "ring %0d record %0d header mismatch: drop_count %0d expected %0d, length %0d expected %0d",
+           r,
+           rec.serial,
+           seen.drop_count,
+           expect_header.drop_count,
+           seen.length,
+           rec.length
+           ));
+    end
+    if (words != 8 + rec.payload.size()) begin
+      fail($sformatf("ring %0d record %0d size", r, rec.serial));
+    end else begin
+      for (int w = 0; w < rec.payload.size(); w++) begin
+        word_t got = read_word(r, tail_offset[r] + 128 + w * 16);
+        if (got !== rec.payload[w]) begin
+          fail($sformatf(
+               "ring %0d record %0d payload word %0d: %h expected %h",
+               r,
+               rec.serial,
+               w,
+               got,
+               rec.payload[w]
+               ));
+          break;
+        end
+      end
+    end
+    last_serial[r] = rec.serial;
+    host_records[r]++;
+    if (errors_seen != 0) published_after_error++;
+    return words;
+  endfunction
+
+  always @(posedge clk) begin
+    if (host_restart) begin
+      host_restart = 1'b0;
+      for (int r = 0; r < RINGS; r++) begin
+        tail_offset[r]  = 0;
+        next_consume[r] = 0;
+        host_tail[r] <= '0;
+      end
+    end else if (rst_n && !in_reset && cycle > 10) begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (cycle >= host_hold_until[r] && cycle >= next_consume[r] && head[r] != tail_offset[r]) begin
+          longint unsigned words;
+          words = consume(r);
+          tail_offset[r] = (tail_offset[r] + words * 16) % ring_size[r];
+          host_tail[r] <= 32'(tail_offset[r]);
+          next_consume[r] = cycle + random_range(0, host_delay_max[r]);
+        end
+      end
+    end
+  end
+
+  // EVENTS AND INTERRUPTS
+  int unsigned irq_pending_published[RINGS];
+  longint unsigned irq_first_publish[RINGS];
+  int unsigned irq_seen[RINGS];
+
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (published_event[r]) published_count[r]++;
+        if (dropped_event[r]) begin
+          dropped_count[r]++;
+          if (verbose) $display("note @%0d: ring %0d drop event", cycle, r);
+        end
+        if (irq[r]) begin
+          irq_seen[r]++;
+          if (irq_pending_published[r] == 0)
+            fail($sformatf("ring %0d interrupt with nothing published", r));
+          irq_pending_published[r] = 0;
+        end
+        if (published_event[r]) begin
+          if (irq_pending_published[r] == 0) irq_first_publish[r] = cycle;
+          irq_pending_published[r]++;
+        end
+        if (irq_pending_published[r] > irq_count_setting[r] + 1) begin
+          fail($sformatf("ring %0d no interrupt after %0d publications", r, irq_pending_published[r]
+               ));
+          irq_pending_published[r] = 0;
+        end
+        if (irq_timeout_setting[r] != 0 && irq_pending_published[r] != 0
+            && cycle > irq_first_publish[r] + irq_timeout_setting[r] + 4) begin
+          fail($sformatf("ring %0d interrupt timeout missed", r));
+          irq_pending_published[r] = 0;
+        end
+      end
+      if (axi_error_event) errors_seen++;
+    end
+  end
+
+  // RING SETUP
+  task automatic setup_rings();
+    for (int r = 0; r < RINGS; r++) begin
+      ring_setup[r].enable      <= 1'b1;
+      ring_setup[r].base        <= ring_base[r][AXI_ADDR_W-1:12];
+      ring_setup[r].size        <= 20'(ring_size[r] >> 12);
+      ring_setup[r].tail        <= '0;
+      ring_setup[r].irq_count   <= 16'(irq_count_setting[r]);
+      ring_setup[r].irq_timeout <= irq_timeout_setting[r];
+    end
+    host_restart = 1'b1;
+  endtask
+
+  function automatic void reset_counts();
+    for (int r = 0; r < RINGS; r++) begin
+      sent_count[r]            = 0;
+      published_count[r]       = 0;
+      dropped_count[r]         = 0;
+      host_records[r]          = 0;
+      irq_pending_published[r] = 0;
+      rebase[r]                = 1'b1;
+    end
+  endfunction
+
+  // SCENARIOS
+  function automatic void configure();
+    case (test_name)
+      "random": begin
+        records_per_ring = '{60, 120};
+        beats_max        = '{8, 40};
+        record_gap_min   = '{300, 0};
+        record_gap_max   = '{1500, 600};
+        expect_no_drop   = 1'b1;
+      end
+      "overload": begin
+        records_per_ring = '{60, 120};
+        expect_drops     = 1'b1;
+      end
+      "ring_full": begin
+        ring_size        = '{8192, 4096};
+        host_hold_until  = '{60000, 60000};
+        records_per_ring = '{80, 200};
+        record_gap_max   = '{600, 300};
+        expect_drops     = 1'b1;
+      end
+      "fifo_overflow": begin
+        beats_min        = '{4, 60};
+        beats_max        = '{16, 200};
+        beat_gap_percent = '{0, 0};
+        records_per_ring = '{30, 30};
+        ring_size        = '{65536, 65536};
+        aw_stall_from    = 5000;
+        aw_stall_to      = 15000;
+        expect_drops     = 1'b1;
+      end
+      "source_abort": begin
+        abort_percent    = '{30, 30};
+        records_per_ring = '{60, 120};
+      end
+      "axi_error": begin
+        latency_min      = 600;
+        latency_max      = 768;
+        aw_low_percent   = 0;
+        w_low_percent    = 0;
+        beats_min        = '{2, 16};
+        beats_max        = '{8, 64};
+        beat_gap_percent = '{0, 0};
+        record_gap_max   = '{100, 20};
+        records_per_ring = '{300, 600};
+        ring_size        = '{65536, 65536};
+        host_delay_max   = '{20, 20};
+        error_bursts     = 2;
+        error_after      = 2000;
+        max_cycles       = 600000;
+      end
+      "throughput": begin
+        full_rate        = 1'b1;
+        records_per_ring = '{2, 2 * 16 * 4 * 16 / 16};
+        ring_size        = '{262144, 65536};
+        host_delay_max   = '{50, 50};
+        expect_no_drop   = 1'b1;
+        max_cycles       = 400000;
+      end
+      "reset": begin
+        records_per_ring = '{60, 120};
+        beats_max        = '{8, 40};
+        record_gap_max   = '{1500, 600};
+        reset_at         = 15000;
+      end
+      default: begin
+        $display("FAIL unknown test %s", test_name);
+        $finish;
+      end
+    endcase
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    slave_seed = int'(seed * 7919 + 17);
+    configure();
+    if (error_bursts != 0) error_armed = 1'b1;
+
+    rst_n    = 1'b0;
+    in_reset = 1'b1;
+    ctrl0    = '0;
+    ctrl1    = '0;
+    data0    = '0;
+    data1    = '0;
+    header0  = '0;
+    header1  = '0;
+    ring_setup = '0;
+    host_tail  = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    in_reset = 1'b0;
+    setup_rings();
+    reset_counts();
+    repeat (10) @(posedge clk);
+
+    fork
+      begin
+        if (full_rate) rate_source(0);
+        else random_source(0);
+      end
+      begin
+        if (full_rate) rate_source(1);
+        else random_source(1);
+      end
+      begin
+        if (reset_at != 0) begin
+          while (cycle < reset_at) @(posedge clk);
+          mid_traffic_reset();
+        end
+      end
+    join_none
+
+    // Run until the sources finish and every response and record has settled
+    while (!(sources_done[0] && sources_done[1])) begin
+      @(posedge clk);
+      if (cycle > max_cycles) break;
+    end
+    begin
+      longint unsigned quiet = 0;
+      while (quiet < 3000 && cycle <= max_cycles) begin
+        @(posedge clk);
+        if (awvalid || wvalid || bvalid || slave_outstanding != 0 || head[0] != tail_offset[0]
+            || head[1] != tail_offset[1] || published_event != 0 || dropped_event != 0)
+          quiet = 0;
+        else quiet++;
+      end
+    end
+    finish_test();
+  end
+
+  // Reset in mid-traffic, then the host starts both rings again
+  task automatic mid_traffic_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    in_reset = 1'b1;
+    ring_setup <= '0;
+    repeat (7) begin
+      @(posedge clk);
+      if (awvalid || wvalid) fail("AXI valid high during reset");
+    end
+    rst_n <= 1'b1;
+    in_reset = 1'b0;
+    memory.delete();
+    setup_rings();
+    reset_counts();
+    ->reset_release;
+    @(posedge clk);
+    if (awvalid || wvalid) fail("AXI valid high in the first cycle after reset");
+    $display("note @%0d: reset released, counting restarts at serials %0d and %0d", cycle,
+             next_serial[0], next_serial[1]);
+  endtask
+
+  task automatic finish_test();
+    if (cycle > max_cycles) fail("watchdog: test did not settle");
+    for (int r = 0; r < RINGS; r++) begin
+      $display(
+          "ring %0d: sent %0d published %0d (host read %0d) dropped %0d source aborts %0d irq %0d",
+          r, sent_count[r], published_count[r], host_records[r], dropped_count[r],
+          aborted_count[r], irq_seen[r]);
+      if (published_count[r] != host_records[r])
+        fail($sformatf("ring %0d publish events disagree with the host", r));
+      if (sent_count[r] != published_count[r] + dropped_count[r])
+        fail($sformatf(
+             "ring %0d sent %0d != published %0d + dropped %0d",
+             r,
+             sent_count[r],
+             published_count[r],
+             dropped_count[r]
+             ));
+      if (expect_no_drop && dropped_count[r] != 0) fail($sformatf("ring %0d dropped records", r));
+      if (published_count[r] == 0) fail($sformatf("ring %0d published nothing", r));
+    end
+    if (expect_drops && dropped_count[0] + dropped_count[1] == 0) fail("no record was dropped");
+    if (reset_at != 0 && first_cycle_starts != 2)
+      fail("records did not start in the first cycle after reset");
+    if (test_name == "random" && (split_4k == 0 || split_ring_end == 0))
+      fail("no 4 KB or ring-end split");
+    if (abort_percent[0] != 0 && aborted_count[0] + aborted_count[1] == 0)
+      fail("no source abort happened");
+    if (error_bursts != 0) begin
+      if (errors_injected != error_bursts)
+        fail($sformatf("only %0d errors injected", errors_injected));
+      if (errors_seen != errors_injected) fail("error events disagree with injected errors");
+      if (published_after_error == 0) fail("nothing published after the error");
+    end else if (errors_seen != 0) begin
+      fail("unexpected error event");
+    end
+    $display("bursts %0d, 4 KB splits %0d, ring-end splits %0d, most outstanding %0d", aw_index,
+             split_4k, split_ring_end, max_outstanding);
+    if (errors == 0) begin
+      $display("PASS %s seed %0d at cycle %0d", test_name, seed, cycle);
+      $finish;
+    end else begin
+      $display("FAIL %s seed %0d with %0d errors", test_name, seed, errors);
+      $fatal(1);
+    end
+  endtask
+
+endmodule

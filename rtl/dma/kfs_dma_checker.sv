@@ -1,0 +1,184 @@
+// Protocol and invariant assertions for kfs_dma, bound from the testbench.
+/* verilator lint_off SYNCASYNCNET */  // reset both disables properties and clears the bus model
+module kfs_dma_checker
+  import kfs_pkg::*;
+#(
+    parameter int unsigned LOG2_POINTS = LOG2_POINTS_DEFAULT,
+    localparam int unsigned POINTS = 1 << LOG2_POINTS,
+    localparam int unsigned FIFO0_WORDS = (5 * POINTS / 128 > 64) ? 5 * POINTS / 128 : 64,
+    localparam int unsigned FIFO1_WORDS = (POINTS / 128 > 128) ? POINTS / 128 : 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI
+    input logic                    m_axi_awvalid,
+    input logic                    m_axi_awready,
+    input logic [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [             7:0] m_axi_awlen,
+    input logic [             2:0] m_axi_awsize,
+    input logic [             1:0] m_axi_awburst,
+    input logic [    AXI_ID_W-1:0] m_axi_awid,
+    input logic                    m_axi_wvalid,
+    input logic                    m_axi_wready,
+    input logic [  AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_DATA_W/8-1:0] m_axi_wstrb,
+    input logic                    m_axi_wlast,
+    input logic                    m_axi_bvalid,
+    input logic                    m_axi_bready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [             1:0] m_axi_bresp,    // only the error bit matters
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // INTERNAL VIEW
+    input logic [      5:0]       outstanding,
+    input logic [RINGS-1:0][15:0] fifo_occupancy,
+    input logic [RINGS-1:0]       fifo_write,
+    input logic [RINGS-1:0][ 2:0] fifo_write_count,
+    input logic [RINGS-1:0]       fifo_read,
+    input logic [RINGS-1:0]       burst_claim,
+    input logic [RINGS-1:0][ 4:0] burst_claim_count,
+    input logic [RINGS-1:0][15:0] fifo_unclaimed,
+    input logic [RINGS-1:0]       head_move,
+    input logic [RINGS-1:0]       ring_start,
+    input logic [RINGS-1:0][31:0] dma_ctrl_head
+);
+
+  // RESET
+  // Valids come from reset flops, so they are low whenever reset is asserted.
+  // Sampled on the falling edge, after the first rising edge has reset them.
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      assert (!m_axi_awvalid && !m_axi_wvalid)
+      else $error("AXI valid high during reset");
+    end
+  end
+
+  // ADDRESS CHANNEL
+  property p_aw_stable;
+    @(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+        m_axi_awaddr
+    ) && $stable(
+        m_axi_awlen
+    );
+  endproperty
+  a_aw_stable :
+  assert property (p_aw_stable);
+
+  a_aw_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 && m_axi_awid == '0
+          && m_axi_awlen < 8'd16 && m_axi_awaddr[3:0] == 4'd0);
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> 13'(m_axi_awaddr[11:0]) + ((13'(m_axi_awlen) + 13'd1) << 4) <= 13'd4096);
+
+  // DATA CHANNEL
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  a_w_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> &m_axi_wstrb);
+
+  // WLAST on beat AWLEN, and no data beat ahead of its address
+  logic [7:0] aw_len_queue  [$];
+  logic [7:0] w_beat;
+  logic       w_expect_last;
+  logic       w_has_burst;
+
+  always_comb begin
+    w_has_burst   = aw_len_queue.size() != 0;
+    w_expect_last = w_has_burst && w_beat == aw_len_queue[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_len_queue.delete();
+      w_beat <= '0;
+    end else begin
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (m_axi_wlast) begin
+          w_beat <= '0;
+          void'(aw_len_queue.pop_front());
+        end else begin
+          w_beat <= w_beat + 8'd1;
+        end
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_len_queue.push_back(m_axi_awlen);
+      end
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_has_burst);
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && w_has_burst |-> m_axi_wlast == w_expect_last);
+
+  // OUTSTANDING BURSTS
+  int unsigned accepted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted <= 0;
+    end else begin
+      accepted <= accepted + 32'(m_axi_awvalid && m_axi_awready)
+                - 32'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  a_outstanding_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accepted <= AXI_OUTSTANDING_MAX && outstanding <= 6'(AXI_OUTSTANDING_MAX));
+
+  a_no_spare_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready |-> accepted != 0);
+
+  a_outstanding_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) >= accepted);
+
+  // FIFOS
+  a_fifo0_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_write[0] |-> 32'(fifo_occupancy[0]) + 32'(fifo_write_count[0]) <= FIFO0_WORDS);
+
+  a_fifo1_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_write[1] |-> 32'(fifo_occupancy[1]) + 32'(fifo_write_count[1]) <= FIFO1_WORDS);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    a_fifo_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_read[r] |-> fifo_occupancy[r] != 0);
+
+    // A burst is cut only from words already in the FIFO
+    a_claim_in_fifo :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        burst_claim[r] |-> fifo_unclaimed[r] >= 16'(burst_claim_count[r])
+            && burst_claim_count[r] != 0 && burst_claim_count[r] <= 5'd16);
+
+    // Head moves only on an OKAY response or at a ring start
+    a_publish_okay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_move[r] |-> m_axi_bvalid && m_axi_bready && !m_axi_bresp[1]);
+
+    a_head_steady :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !head_move[r] && !ring_start[r] |=> $stable(
+        dma_ctrl_head[r]
+    ));
+
+    a_head_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl_head[r][3:0] == 4'd0);
+  end
+
+endmodule
