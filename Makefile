@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test mutants formal model synth coverage clean
+.PHONY: ci lint elab test mutants formal model targets synth coverage clean
 
 ci: lint elab test mutants
 
@@ -20,6 +20,9 @@ mutants:
 
 model:
 	python3 dv/model/targets.py
+
+targets:
+	dv/tb/run_full.sh
 
 synth:
 	status=0; syn/run_synth.sh || status=1; python3 syn/report.py || status=1; exit $$status

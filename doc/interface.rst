@@ -6,9 +6,7 @@ active-low asynchronous reset. Samples arrive on two 64-bit lanes, the host
 configures the block over APB4, records leave over an AXI4 write master into
 two host rings, and a PPS input, a noise-diode output and a level interrupt
 complete the pins. This note gives what is seen at those pins and in the
-registers. Unit arithmetic is in the unit notes (``ingress.rst``,
-``pfb.rst``, ``fft.rst``, ``twiddle.rst``, ``separate.rst``, ``stokes.rst``,
-``sk.rst``, ``integrator.rst``, ``filterbank.rst``, ``dma.rst``).
+registers. Unit arithmetic is in the unit notes, one per unit.
 
 We number cycles by the clock edge that starts them. A signal "in cycle t" is
 its value between the edge that starts t and the edge that ends it. An APB
@@ -36,13 +34,13 @@ Port             Dir     Width  Timing and meaning
 ``apb_prdata``   out     32     read data, valid in the access cycle with PREADY
 ``apb_pready``   out     1      see APB below
 ``apb_pslverr``  out     1      error, valid in the access cycle with PREADY
-``m_axi_aw*``    out     AXI4   write address channel, ADDR 64 bits, ID 4 bits, see ``dma.rst``
-``m_axi_w*``     out     AXI4   write data channel, DATA 128 bits, see ``dma.rst``
-``m_axi_b*``     in/out  AXI4   write response channel, see ``dma.rst``
+``m_axi_aw*``    out     AXI4   write address channel, ADDR 64 bits, ID 4 bits, see the Output DMA note
+``m_axi_w*``     out     AXI4   write data channel, DATA 128 bits, see the Output DMA note
+``m_axi_b*``     in/out  AXI4   write response channel, see the Output DMA note
 ``m_axi_ar*``    out     AXI4   held inactive (ARVALID 0, other outputs 0)
 ``m_axi_r*``     in/out  AXI4   inputs ignored, RREADY held at 1
 ``pps``          in      1      PPS, retimed to ``clk`` by the board
-``noise_diode``  out     1      noise-diode drive, see ``ingress.rst``
+``noise_diode``  out     1      noise-diode drive, see the Sample ingress note
 ``irq``          out     1      level interrupt, high while any enabled status bit is set
 ===============  ======  =====  ===============================================================
 
@@ -51,7 +49,7 @@ ADC lanes
 
 The lanes are registered once in the ingress. We call the beat on the pins in
 cycle t "pin beat t". A pin beat in which either valid bit is low is replaced
-by zeros on both polarizations and counted (``ingress.rst`` has the exact
+by zeros on both polarizations and counted (the Sample ingress note has the exact
 rule). Nothing on the lanes is captured while the internal reset is asserted.
 
 PPS
@@ -69,7 +67,7 @@ AXI
 The AXI4 master writes only. It uses one AWID (0), INCR bursts of up to 16
 beats of 16 bytes that never cross 4 KB, WSTRB all ones, and at most 32 bursts
 outstanding. The rules for rings, bursts, responses and errors are in
-``dma.rst``. AWVALID and WVALID are low while the internal reset is asserted.
+the Output DMA note. AWVALID and WVALID are low while the internal reset is asserted.
 
 APB
 ~~~
@@ -491,11 +489,11 @@ Window           Table id      Index and data
 ===============  ============  ====================================================
 PFB_COEF         PFB_COEF      coefficient n of h[n], 0 to 2N-1, of the stored half;
                                18-bit two's complement in [17:0]; staging, order
-                               and refusal while running in ``pfb.rst``
+                               and refusal while running in the Polyphase FIR note
 FB_GAIN          FB_GAIN       output channel; gain and offset layout and the
-                               write rule in ``filterbank.rst``
+                               write rule in the Filterbank note
 HISTOGRAM        HISTOGRAM     pol*256 + bin, 32-bit count, read only, see
-                               ``ingress.rst``
+                               the Sample ingress note
 ===============  ============  ====================================================
 
 Record formats
@@ -540,8 +538,8 @@ Word  Bits     Field                       Meaning                              
 ====  =======  ==========================  ================================================================  =========
 
 The source is the integrator for ring 0 and the filterbank for ring 1. The
-exact value of each source field is in ``integrator.rst`` and
-``filterbank.rst``, and ``dma.rst`` gives the drop count rule.
+exact value of each source field is in the Long integrator note and
+the Filterbank note, and the Output DMA note gives the drop count rule.
 
 Ring 0 payload. Each beat carries four channels of ``kfs_dump_channel_t`` in
 memory order from the LSB, so the payload is 18 bytes per channel, channel 0
@@ -551,7 +549,7 @@ channels of one integration.
 
 Ring 1 payload. 128-bit beats, byte 0 in bits [7:0], concatenated. The packing
 of output channels and the padding of the last beat are in
-``filterbank.rst``.
+the Filterbank note.
 
 Reset
 -----
@@ -591,7 +589,7 @@ ARM in the cycle the ingress decides A     late (the ingress decides A in a cycl
                                            one cycle earlier is taken on spectrum A
 ARM while a commit is pending              refused with PSLVERR
 Host tail write against the DMA's head     independent registers; the DMA applies the new tail
-update                                     as ``dma.rst`` states, order is free
+update                                     as the Output DMA note states, order is free
 STOP against an untaken commit             commit cancelled
 STOP against a taken commit                commit completes when A reaches the filterbank or the
                                            chain is idle

@@ -65,9 +65,8 @@ The default prototype is a windowed sinc with one main lobe per channel:
    \qquad 0 \le n < 4N
 
 with w the symmetric four-term Blackman-Harris window of length 4N
-(coefficients 0.35875, 0.48829, 0.14127, 0.01168, denominator 4N-1), as
-``scipy.signal.windows.blackmanharris(4 * N, sym=True)`` computes it. Its peak
-quantizes to 131,071.
+(coefficients 0.35875, 0.48829, 0.14127, 0.01168 from the engineering note's
+windowing section, denominator 4N-1). Its peak quantizes to 131,071.
 
 With the default prototype the sum of the four coefficient magnitudes of any
 branch is at most 1.017 (in units of 2^17). A full-scale input of -128 on

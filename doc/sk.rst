@@ -285,4 +285,4 @@ Tests
 
 The SK and integrator are tested together by ``dv/unit/sk_integrator/run.sh``
 at LOG2_POINTS 10, feeding random Stokes frames directly. The cases and what
-they check are listed in ``doc/integrator.rst``.
+they check are listed in the Long integrator note.

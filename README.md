@@ -1,0 +1,116 @@
+# Kalaupapa-FFTS
+
+Kalaupapa-FFTS is a dual-polarization spectrometer block for one telescope
+beam. Each polarization is sampled real at 3.072 GS/s and arrives as eight
+8-bit samples per cycle of one 384 MHz clock. A four-tap polyphase filter and
+one 131,072-point complex FFT, shared by both polarizations, give 65,536
+channels of 23.4375 kHz per polarization and one spectrum every 16,384 cycles.
+The block forms full Stokes, excises RFI by spectral kurtosis, integrates
+long spectra and writes them, with a requantized filterbank stream, into two
+host rings over AXI4. The RTL is SystemVerilog for the ASAP7 flow, and one
+top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
+
+```
+ ADC X,Y ──> ingress ──> PFB ──> FFT ──> reorder and ──> Stokes ──> SK ──> integrator ──┐
+ 2 x 64 bit  (capture,   4 taps  8 lanes  separation     XX, YY,    block    32-bit      ├─> DMA ──> AXI4 master
+             test source, x N    radix-2² (bit-reverse,   Re XY,    schedule Stokes      │   two rings
+             histogram,          + lane   N-k pairing)    Im XY     release  sums        │
+             diode)              rotator                                  └─> filterbank ┘
+                                 + twiddles                                   (C, S sums, gain,
+                                                                               8/4/2 bits)
+ APB4 ──> control (registers, shadow commit, PPS checker and time base, statistics, interrupt) ──> every unit
+```
+
+## Features
+
+- No stall anywhere on the signal path. Output congestion drops whole
+  records, counts them and never corrupts a record.
+- Polyphase FIR of 4 taps by N branches per polarization, with 18-bit
+  coefficients stored for the symmetric half and loaded over APB.
+- N-point FFT as eight radix-2² delay-feedback lanes, a lane rotator and a
+  cross-lane 8-point stage, 18-bit data with rounding, a host-set shift per
+  stage, symmetric saturation and sticky per-stage overflow. Twiddles are
+  16-bit, octant-folded coarse-fine, within one LSB.
+- Separation of the two real spectra from the packed complex one, with
+  self-paired bins 0 and N/2, in natural channel order.
+- Spectral kurtosis per channel and polarization over blocks of 16 to 256
+  spectra, with blanking of zero-filled and noise-diode transition spectra.
+- Long integration of 64 to 65,536 spectra with rolling channel-block
+  boundaries, per-channel flag counts and single-buffered dumps.
+- Filterbank of Stokes I over 1 to 64 channels and 1 to 256 spectra, with
+  per-channel gain and offset, requantized to 8, 4 or 2 bits.
+- DMA into two host rings with head and tail registers, record headers,
+  32 writes outstanding, error recovery and interrupt coalescing.
+- Shadow registers that commit together at an armed spectrum, start on an
+  accepted PPS edge, PPS latching, missing and doubled PPS detection.
+
+The specification is in `doc/`: `interface.rst` for the pins, registers and
+record formats, one note per unit, and `design_review.rst` for the review
+findings and their tests. `sw/kfs_regs.h` is the register header for software.
+
+## Build and test
+
+The test command is `make ci`, which runs these targets in order.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17 |
+| `make elab` | Yosys reads the design at 10 and 17 and fails on a latch, loop, undriven or multiply driven net |
+| `make test` | every test of `dv/tests/suite.txt`: the model's own tests, each unit test, and the top-level suite at 2^10 |
+| `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against the tests named in it |
+
+Other targets run outside CI.
+
+| Target | What it runs |
+|---|---|
+| `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL (about 20 minutes) |
+| `make model` | the target measurements on the reference model at 2^17 |
+| `make formal` | the SymbiYosys jobs in `formal/` |
+| `make coverage` | the suite with Verilator line coverage, merged and checked |
+| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Python 3 with NumPy and SciPy, and the OpenROAD flow scripts for `make synth`.
+`.ci/run` installs the Python packages.
+
+## Verification
+
+The reference model in `dv/model` is a bit-exact Python model written from
+the specification. The top-level testbench in `dv/tb` plays each scenario of
+`dv/tests/cases` against `kfs_top` with an ADC model, an APB host, a PPS
+model and an AXI4 memory slave with random ready and late responses, and its
+scoreboard compares every published record with the model, field by field.
+The FFT, separation and DMA have testbenches of their own, as do the other
+units. Checker modules with concurrent assertions are bound into every test.
+
+## Measured results
+
+| Figure | Requirement | Measured | Target |
+|---|---|---|---|
+| Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.0 dB | `make targets` |
+| Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.029 dB | `make targets` |
+| X-only white noise, Y against X at the separation output | 80 dB down | 74.5 dB | `make targets` |
+| SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
+| Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
+| Top-level scenarios matching the model record for record, 2^10 | all | 18 of 18 | `make test` |
+| Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
+
+## Known issues
+
+- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10), against
+  80 dB. The leak is the FFT's rounding noise under the default shift
+  schedule. A tone X-only meets it (86.9 dB on the model).
+- Full-rate throughput without drops is shown at 2^10 in the top-level suite
+  and at 2^14 in the DMA unit test, not at 2^17.
+- The DMA proofs are bounded (depth 28 with free sources, depth 44 in a narrow
+  environment), and record atomicity is proved only in the narrow one.
+- `make pnr` is not built, and no layout has been run. Timing at 384 MHz rests
+  on construction and on the post-synthesis checks in `doc/timing.rst`.
+- `make synth`, `make coverage` and `make formal` are not part of CI yet.
+- The reference model does not cover start on PPS, missing or doubled PPS or
+  the alignment-pattern check. Those are covered by the control and ingress
+  unit tests only. The testbench does not compare the noise-diode pin.
+- The optional folded constant twiddle tables for small rotator stages are
+  not built, so every rotator stage has a full generator.
+- STAT_FFT_OVERFLOW counts cycles with an overflow pulse, not spectra.
+- A table access waits for the unit's answer without a timeout.
