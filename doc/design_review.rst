@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second reading of the plan added the cases in
 the second table. Each row gives the failing case, its severity, the fix now in
-the design, and the test or run that covers it. A cover marked *planned* has
-no test in the suite yet and is listed in the known issues of the README.
+the design, and the test or run that covers it. Test names are those of the
+suite, and top-level cases are scenarios of the top-level test.
 
 First review
 ------------
@@ -26,14 +26,14 @@ First review
        W_N^(l·k1) and a cross-lane 8-point stage. Exactly N-8 delay words and
        output order rev(8t+l).
      - FFT unit test against the bit-exact model and NumPy, output order
-       checked (``fft_unit``). SRAM report of ``make synth``: *planned*.
+       checked (``fft_unit``). SRAM report of ``make synth``.
    * - A blanked SK block released nothing, so a channel block missed a dump
        and the next record held two integrations.
      - serious
      - Every SK block end is a release pass. Flagged or blanked channels
        release zeros with a mark, so the integrator dumps on schedule.
      - SK and integrator unit test with blanked and flagged blocks
-       (``sk_integrator_unit``).
+       (``sk_integrator_unit``). Top-level case ``taint_first_block``.
    * - Parameters switched at different spectra (M at the record base,
        thresholds at the armed spectrum), mixing scales inside one block.
      - serious
@@ -41,7 +41,8 @@ First review
        spectrum. Integrations that would mix parameter sets are discarded and
        the record being dumped is aborted.
      - SK and integrator unit test with a restart changing M, L, s2_shift and
-       thresholds (``sk_integrator_unit``).
+       thresholds (``sk_integrator_unit``). Top-level case
+       ``commit_running``.
    * - A delay-feedback FFT stage finishing frame S-1 with the new shift gives
        even and odd bins different gains.
      - serious
@@ -49,14 +50,15 @@ First review
        carries the new configuration count, and a delay-feedback stage treats
        all results of one frame with one setting.
      - FFT unit test with a shift-schedule change between frames
-       (``fft_unit``).
+       (``fft_unit``). Top-level case ``commit_running``.
    * - An asynchronous PPS through a synchronizer starts beams 8 samples
        apart.
      - serious
      - PPS arrives retimed to the sample clock and is registered once, with
        input delays in the SDC.
      - Control unit test of the start cycle after a PPS edge
-       (``ctrl_unit``). SDC check: *planned* with ``make synth``.
+       (``ctrl_unit``). The PPS input delay is in the SDC of
+       ``make synth``.
    * - A stop left records open, a pending commit that never completed and
        stale RAM contents dumped at the next start.
      - serious
@@ -65,13 +67,14 @@ First review
        written without a dump.
      - SK and integrator unit test with a stop during a dump
        (``sk_integrator_unit``). Control unit test of stop against a pending
-       commit (``ctrl_unit``).
+       commit (``ctrl_unit``). Top-level case ``stop_restart``.
    * - An APB write just after rst_n rises completed into a register still in
        reset.
      - serious
      - PREADY, the AXI valids and ADC capture follow the synchronized reset.
      - Control unit test with accesses in the first cycle after rst_n rises
-       and after the internal reset releases (``ctrl_unit``).
+       and after the internal reset releases (``ctrl_unit``). Top-level
+       reset probe and case ``reset_mid_spectrum``.
    * - The reorder buffer cannot be single-port, because reads and writes hit
        every bank in every cycle.
      - serious
@@ -82,14 +85,14 @@ First review
      - serious
      - log2 C low bits are rounded off after the channel sum.
      - Filterbank unit test at C=64, S=256 with full-scale input
-       (``filterbank_unit``).
+       (``filterbank_unit``). Top-level case ``fb_wide``.
    * - A steady tone cannot be read to 0.2 dB from 16-bit powers without
        saturating the strong tone, and a steady tone reads SK near 0.
      - serious
      - The two-tone test sets the Stokes shift for the weak channel, lets the
        strong channels saturate and opens the SK thresholds.
-     - Two-tone target on the model (``make model``). On the RTL:
-       *planned*.
+     - Two-tone and white-noise targets on the model (``make model``) and
+       on the RTL at 2^17 (``make targets``).
    * - A doubled PPS could start a run early, and the first edge after reset
        was unchecked.
      - minor
@@ -99,12 +102,13 @@ First review
      - minor
      - Saturate to ±(2^17-1).
      - FFT unit test with a full-scale square wave (``fft_unit``).
+       Top-level case ``square_overflow``.
    * - Status known only late in a frame could not reach that spectrum's tag.
      - minor
      - Status travels on the frame-end beat and is merged at the next tag
        queue.
      - Ingress unit test with a valid drop late in a frame
-       (``ingress_unit``).
+       (``ingress_unit``). Top-level case ``valid_drop``.
    * - S2 wraps at M=256 with a small s2_shift.
      - minor
      - S2 saturates and the smallest safe shift per M is specified.
@@ -114,12 +118,13 @@ First review
      - minor
      - One sample every second cycle, with forwarding on a repeated bin.
      - Ingress unit test with runs of equal samples (``ingress_unit``).
+       Top-level case ``histogram``.
    * - The SK comparison at full width costs about 74 multiplier equivalents.
      - minor
      - S1 is normalized to a 16-bit mantissa and a shift, with 16-bit
        thresholds.
-     - SK false-alarm target on the model (``make model``). Area: *planned*
-       with ``make synth``.
+     - SK false-alarm target on the model (``make model``) and the RTL
+       (``make targets``). Area per unit from ``make synth``.
 
 Second review
 -------------
@@ -139,7 +144,7 @@ Second review
        diode-on spectra integrated. For calibration each diode state starts
        at a record base and lasts at least 2L.
      - SK and integrator unit test of the diode-on count
-       (``sk_integrator_unit``).
+       (``sk_integrator_unit``). Top-level case ``taint_first_block``.
    * - A stop while the commit spectrum is between the FFT and Stokes leaves
        the pipeline with two parameter sets.
      - serious
@@ -147,7 +152,7 @@ Second review
        commit completes as its spectrum drains, and every unit reloads the
        committed set at the next start.
      - Control unit test of stop before and after the commit is taken
-       (``ctrl_unit``).
+       (``ctrl_unit``). Top-level case ``stop_during_commit``.
    * - After one missing PPS edge, every later edge is rejected, because it is
        measured from the last accepted edge.
      - serious
@@ -169,4 +174,29 @@ Second review
      - Units switch on the first frame whose configuration count is new, not
        on the spectrum number, so the first emitted frame carries the commit.
      - Control unit test arming spectrum 0 before a start (``ctrl_unit``).
-       End-to-end: *planned*.
+       Ingress unit test with commits at spectra 0 and 2 (``ingress_unit``).
+       Top-level case ``commit_warmup``.
+
+Later findings
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - An APB access to a table data window with address bits [1:0] not zero
+       reached the table unit and moved the window index without PSLVERR.
+     - minor
+     - The table path requires an aligned address, like every register.
+     - Formal job ``ctrl`` (``misaligned_refused``) and its SVA twin in the
+       control unit test (``ctrl_unit``).
+   * - The interface promised BREADY high from the first cycle out of reset,
+       but the DMA raises it from a flop one cycle later.
+     - minor
+     - The DMA note states that BREADY rises in the cycle after the internal
+       reset releases, so no response can be taken by logic still in reset.
+     - Top-level AXI slave check on every case (``top_level``).
