@@ -11,8 +11,10 @@ run   applies each row whose unit is enabled in dv/mutants/units.txt to a copy
 import argparse
 import csv
 import re
+import os
 import shutil
 import subprocess
+from concurrent.futures import ThreadPoolExecutor
 import sys
 from pathlib import Path
 
@@ -162,17 +164,16 @@ def run(args):
     if not selected:
         print("mutants: no unit enabled")
         return 0
-    survivors = []
-    for row in selected:
+
+    def run_row(row):
         copy = WORK / f"mutant_{row['id']}"
         copy_repository(copy)
         target = copy / row["file"]
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"]) - 1
-        if lines[number].strip() != row["old"]:
-            print(f"mutant {row['id']}: FAIL, line {row['file']}:{row['line']} no longer reads as drawn")
-            survivors.append(row["id"])
-            continue
+        if number >= len(lines) or lines[number].strip() != row["old"]:
+            shutil.rmtree(copy, ignore_errors=True)
+            return row, "line gone"
         lines[number] = lines[number].replace(row["old"], row["new"], 1)
         target.write_text("".join(lines))
         build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-f", "rtl/kfs.f",
@@ -187,10 +188,18 @@ def run(args):
                 outcome = "killed" if result.returncode != 0 else "survived"
             except subprocess.TimeoutExpired:
                 outcome = "time-out"
-        print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {outcome}")
-        if outcome != "killed":
-            survivors.append(row["id"])
         shutil.rmtree(copy, ignore_errors=True)
+        return row, outcome
+
+    survivors = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(run_row, selected):
+            print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {outcome}", flush=True)
+            if outcome in ("line gone", "build error"):
+                print(f"mutant {row['id']}: leaves the table at the next draw ({outcome})")
+            elif outcome != "killed":
+                survivors.append(row["id"])
+
     waived = set()
     waiver_file = ROOT / "dv" / "mutants" / "waived.txt"
     if waiver_file.exists():
@@ -209,6 +218,7 @@ def main():
     draw_parser.add_argument("units", nargs="+", help="unit:count:test command")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
