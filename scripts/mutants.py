@@ -27,6 +27,8 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 CONTROL = re.compile(
     r"\b(if|else|case|valid|ready|start|end|state|enable|count|pending|abort|last|first|full|empty)\b")
 
+RESET_LOAD = re.compile(r"^[\w.\[\]]+\s*<=\s*(\d*'[bdh]?[0-9a-fA-F_]+|'[01]|\w+_DEFAULT|IDLE)\s*;")
+
 # Operators in a fixed order of preference; the first that applies is used,
 # starting at an offset taken from the row number.
 OPERATORS = [
@@ -67,6 +69,9 @@ def candidate_lines(path):
                     r"genvar|generate|endgenerate|function|endfunction|package|endpackage)\b", stripped):
             continue
         code = stripped.split("//")[0]
+        # Loop bounds and constant register loads (mostly reset values) are left out
+        if code.startswith("for (") or RESET_LOAD.match(code):
+            continue
         if mutate(code, 0) is None:
             continue
         lines.append((number, text))
