@@ -239,10 +239,11 @@ module tb_kfs_ctrl;
   logic [15:0] fb_due_count     [$];
   logic [15:0] fb_count = '0;
   int          drain_left = 0;
+  logic        fb_pending_q = 1'b0;  // queue not empty, updated like a flop
 
   assign ingress_config_count    = stub_count;
   assign filterbank_config_count = fb_count;
-  assign chain_busy              = stub_running || (fb_due_cycle.size() != 0) || (drain_left != 0);
+  assign chain_busy              = stub_running || fb_pending_q || (drain_left != 0);
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -254,6 +255,7 @@ module tb_kfs_ctrl;
       fb_count          <= '0;
       fb_due_cycle.delete();
       fb_due_count.delete();
+      fb_pending_q <= 1'b0;
       drain_left <= 0;
     end else begin
       if (drain_left != 0) drain_left <= drain_left - 1;
@@ -266,6 +268,8 @@ module tb_kfs_ctrl;
         fb_due_cycle.push_back(cycle + PIPE_LATENCY);
         fb_due_count.push_back(commit_taken ? stub_count + 16'd1 : stub_count);
       end
+      // The queue changes at once, so the busy term is taken from a registered copy
+      fb_pending_q <= fb_due_cycle.size() != 0;
       if (commit_taken) stub_count <= stub_count + 16'd1;
       if (start) begin
         stub_running      <= 1'b1;
@@ -1199,6 +1203,18 @@ module tb_kfs_ctrl;
     check(!armed, "commit armed after reset");
     write_register(SK_T_LO, 32'd0);
   endtask
+
+  // POWER-ON RESET EDGE
+  // An asynchronous reset acts in simulation only on its edge. From random
+  // initial state the internal reset may already read low at time 0, so it is
+  // forced through one falling edge before the first clock edge.
+  initial begin
+    force rst_sync_n = 1'b1;
+    #0.2;
+    force rst_sync_n = 1'b0;
+    #0.6;
+    release rst_sync_n;
+  end
 
   // SEQUENCE
   initial begin
