@@ -12,13 +12,13 @@ for log2_points in ${SIZES:-10 11}; do
     --seed "${log2_points}" --vectors "${work}/vectors.hex" --expected "${work}/expected.npy")
   # Lint runs on its own, so warnings from shared files must not stop the test build.
   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique \
-    --x-assign unique -j 2 --Mdir "${work}/obj" --top-module tb_filterbank \
+    --x-assign unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} --Mdir "${work}/obj" --top-module tb_filterbank \
     -GLOG2_POINTS="${log2_points}" rtl/common/kfs_pkg.sv rtl/common/kfs_macro_pkg.sv rtl/common/kfs_ram_sp.sv \
     rtl/filterbank/kfs_filterbank_table.sv rtl/filterbank/kfs_filterbank_pack.sv \
     rtl/filterbank/kfs_filterbank.sv rtl/filterbank/kfs_filterbank_checker.sv \
     dv/unit/filterbank/tb_filterbank.sv >"${work}/build.log" 2>&1 \
     || { cat "${work}/build.log"; exit 1; }
-  if ! "${work}/obj/Vtb_filterbank" +verilator+rand+reset+2 +verilator+seed+"${log2_points}" \
+  if ! "${work}/obj/Vtb_filterbank" +verilator+rand+reset+2 +verilator+seed+"${log2_points}" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/filterbank_${log2_points}.dat} \
     +vectors="${work}/vectors.hex" +count="${count}" +out="${work}/output.txt"; then
     echo "FAIL filterbank LOG2_POINTS=${log2_points}: simulation error"
     status=1

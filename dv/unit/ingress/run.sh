@@ -15,7 +15,7 @@ for size in $sizes; do
   python3 "$root/dv/unit/ingress/ingress_model.py" --log2-points "$size" --seed "$size" \
     --out "$build/vec"
   verilator --binary --timing --assert -Wall -Wno-BLKSEQ \
-    -Wno-PROCASSINIT -Wno-SYNCASYNCNET --x-initial unique --x-assign unique -j 2 \
+    -Wno-PROCASSINIT -Wno-SYNCASYNCNET --x-initial unique --x-assign unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
     "$root/dv/unit/ingress/shared.vlt" -GLOG2_POINTS="$size" --top-module tb_ingress -Mdir "$build/obj" \
     "$root/rtl/common/kfs_pkg.sv" $common "$root/rtl/common/kfs_ram_sp.sv" \
     "$root/rtl/ingress/kfs_ingress_sine_table.sv" "$root/rtl/ingress/kfs_ingress_source.sv" \
@@ -26,7 +26,7 @@ for size in $sizes; do
     cat "$build/build.log"
     exit 1
   }
-  if ! "$build/obj/Vtb_ingress" +verilator+rand+reset+2 +verilator+seed+"$size" \
+  if ! "$build/obj/Vtb_ingress" +verilator+rand+reset+2 +verilator+seed+"$size" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/ingress_$size.dat} \
     +vec="$build/vec" | tee "$build/sim.log"; then
     status=1
   fi

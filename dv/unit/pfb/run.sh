@@ -14,7 +14,7 @@ for size in $sizes; do
   mkdir -p "$build"
   python3 "$root/dv/unit/pfb/pfb_model.py" --log2-points "$size" --seed "$size" --out "$build/vec"
   verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-SYNCASYNCNET \
-    --x-initial unique --x-assign unique -j 2 \
+    --x-initial unique --x-assign unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
     "$root/dv/unit/pfb/shared.vlt" -GLOG2_POINTS="$size" --top-module tb_pfb -Mdir "$build/obj" \
     "$root/rtl/common/kfs_pkg.sv" $common "$root/rtl/common/kfs_ram_sp.sv" \
     "$root/rtl/pfb/kfs_pfb.sv" "$root/rtl/pfb/kfs_pfb_checker.sv" \
@@ -22,7 +22,7 @@ for size in $sizes; do
     cat "$build/build.log"
     exit 1
   }
-  if ! "$build/obj/Vtb_pfb" +verilator+rand+reset+2 +verilator+seed+"$size" +vec="$build/vec" \
+  if ! "$build/obj/Vtb_pfb" +verilator+rand+reset+2 +verilator+seed+"$size" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/pfb_$size.dat} +vec="$build/vec" \
     | tee "$build/sim.log"; then
     status=1
   fi

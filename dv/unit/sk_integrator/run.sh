@@ -9,7 +9,7 @@ export SK_THRESHOLD_CACHE=$build/thresholds.txt
 # The shared package trips UNUSEDPARAM in any single-unit build, and the
 # testbench's disable iff on rst_n trips SYNCASYNCNET.
 verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-  --x-assign unique --x-initial unique -j 2 \
+  --x-assign unique --x-initial unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
   -GLOG2_POINTS=10 --top-module tb_sk_integrator -Mdir "$build/obj" -o sim \
   "$root/rtl/common/kfs_pkg.sv" "$root/rtl/common/kfs_ram_sp.sv" \
   "$root/rtl/sk/kfs_sk_eval.sv" "$root/rtl/sk/kfs_sk_schedule.sv" "$root/rtl/sk/kfs_sk.sv" \
@@ -23,7 +23,7 @@ for name in $cases; do
   dir=$build/$name
   rm -rf "$dir"
   python3 "$here/sk_model.py" gen "$name" "$dir"
-  if ! "$build/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 +dir="$dir" $(cat "$dir/args.txt") \
+  if ! "$build/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/sk_integrator_$name.dat} +dir="$dir" $(cat "$dir/args.txt") \
       > "$dir/sim.log" 2>&1; then
     tail -5 "$dir/sim.log"
     echo "$name: FAIL (simulation)"

@@ -1,0 +1,239 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL with Verilator's own
+instrumentation, and we check the test plan's cover points with a module bound
+into the top-level testbench. ``make coverage`` runs the whole flow
+(``scripts/coverage.sh``). It fails when a figure is below 90%, when a cover
+point is missed, and when any of its checks cannot run. Every figure in this
+note comes from ``make coverage``.
+
+Method
+------
+
+The flow copies the source tree to ``build/coverage/tree`` and runs there every
+test of ``dv/tests/suite.txt`` that builds RTL, which is every test except the
+reference model's own. The copy gives one consistent snapshot and keeps the
+coverage builds apart from the ordinary ones in ``build/``.
+
+- Every test script reads ``COVERAGE_DIR``. When it is set, the Verilator build
+  adds ``--coverage-line --coverage-user`` and each simulation writes its
+  database to ``COVERAGE_DIR/<test>_<run>.dat``.
+- The top-level build then also compiles ``dv/tb/kfs_cover.sv``, which binds
+  the cover points into ``kfs_top``.
+- ``verilator_coverage`` merges the databases into
+  ``build/coverage/merged.dat``, with an lcov copy in ``merged.info``.
+- Verilator puts a line point on every statement block (each case item is a
+  block of its own) and a branch point on each arm of an ``if`` and of a
+  ``?:``. A source line is covered when a hit point spans it. Branches are the
+  ``if`` and ``?:`` arms and the case items, and each is covered when it was
+  hit.
+- One source position counts once. Instances, sizes and tests are merged, so a
+  position is covered when any of them reached it.
+- Only files under ``rtl/`` count, without the bound checkers
+  (``*_checker.sv``).
+
+Note that Verilator instruments only what it elaborates. A generate branch
+that no tested size selects has no points and is missing from the figures
+rather than counted as uncovered. The unit tests run at LOG2_POINTS 10 to 12
+(the twiddle test at 10 to 17) and the top level at 10.
+
+The script fails when:
+
+- a test of the suite fails or writes no database,
+- a line of the merged database is not understood,
+- an exclusion has no reason, matches no point, or matches a point that was hit,
+- a file under ``rtl/`` has no points and no whole-file entry, or has points
+  and a whole-file entry,
+- the total line or branch coverage is below 90%,
+- a cover point of ``kfs_cover.sv`` is absent from the database or has a count
+  of zero.
+
+``COVERAGE_REPORT_ONLY=1`` repeats the report on the last run, and ``TESTS``
+limits the run to named tests of the suite, as it does for ``make test``.
+
+Exclusions
+----------
+
+Each line of ``dv/coverage/exclusions.txt`` gives a file, a selector and the
+reason. The selector is a line, a range (``first-last``), a regular expression
+between slashes matched against the source text, or ``*`` for a file that has
+no points at all. A selector may end in ``@`` and a list of Verilator point
+names (``if``, ``elsif``, ``else``, ``case``) to pick single arms of a line.
+The current entries are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Code
+     - Reason
+   * - ``kfs_pkg``, ``kfs_macro_pkg``
+     - Packages whose functions only run during elaboration (no points).
+   * - ``kfs_ram_sp_macro``, ``kfs_ram_rf_macro``, ``kfs_dma``, ``kfs_top``
+     - Generate blocks, instances and wiring only (no points).
+   * - ``has_rotator`` and ``stage_latency`` in ``kfs_fft``
+     - Constant functions that size the tag delay, never called at run time.
+   * - Fine-index default arms of ``kfs_twiddle_table``
+     - The fine index is zero-extended and every table lists all of its values.
+   * - Size default arm of ``kfs_twiddle_table``
+     - Sizes outside 10 to 17 are refused at elaboration.
+   * - State default arms in the DMA and in the filterbank table
+     - Reset registers that only ever hold named states.
+   * - Clamps in ``halve`` of ``kfs_separate``
+     - The FFT output lies within +/-131,071, and half of a sum of two such
+       values rounds to even inside that range.
+
+The entries remove 20 points. The default arm of the size-16 coarse twiddle
+table is not excluded, because the unreset index register can hold a value
+past the table at power-up.
+
+Results
+-------
+
+The run on the present tests gives:
+
+==========  ==================  ==================
+Unit        Lines               Branches
+==========  ==================  ==================
+common      22/22 (100.0%)      14/14 (100.0%)
+ctrl        430/480 (89.6%)     167/193 (86.5%)
+dma         492/493 (99.8%)     212/215 (98.6%)
+fft         1298/1299 (99.9%)   991/992 (99.9%)
+filterbank  375/375 (100.0%)    120/122 (98.4%)
+ingress     587/649 (90.4%)     315/380 (82.9%)
+integrator  136/136 (100.0%)    32/32 (100.0%)
+pfb         161/161 (100.0%)    36/36 (100.0%)
+separate    181/181 (100.0%)    47/47 (100.0%)
+sk          326/326 (100.0%)    90/90 (100.0%)
+stokes      112/113 (99.1%)     31/32 (96.9%)
+**total**   4120/4235 (97.3%)   2055/2153 (95.4%)
+==========  ==================  ==================
+
+The two generated constant tables (``kfs_twiddle_table``,
+``kfs_ingress_sine_table``) hold 52% of the branch points. Without them the
+hand-written RTL reaches 3038/3090 lines (98.3%) and 998/1033 branches (96.6%).
+
+Both totals pass the 90% mark. ``make coverage`` still fails, because the
+control unit test does not pass in the coverage build and ten cover points are
+missed (see below).
+
+Gaps
+----
+
+The least-covered files, and the tests that would reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 48
+
+   * - File
+     - Lines
+     - Branches
+     - Missing, and what would reach it
+   * - ``kfs_ingress_sine_table``
+     - 196/258 (76%)
+     - 194/256 (76%)
+     - 62 table entries that the test tones never visit. A tone whose step
+       walks every quarter-wave index would reach them.
+   * - ``kfs_ctrl_stats``
+     - 6/8 (75%)
+     - 3/4 (75%)
+     - Counter clear and saturation. The clear is exercised by ``ctrl_unit``.
+   * - ``kfs_ctrl``
+     - 244/280 (87%)
+     - 99/120 (83%)
+     - Accesses to the build, configuration-count, interrupt, FFT-overflow,
+       PPS-latch and ring interrupt registers, and the refusal of shadow and
+       ring writes. ``ctrl_unit`` exercises all of them.
+   * - ``kfs_ctrl_run``
+     - 55/60 (92%)
+     - 18/20 (90%)
+     - A start written while the chain drains, a start on PPS and a commit
+       cancelled by a stop (``ctrl_unit``).
+   * - ``kfs_ctrl_pps``
+     - 95/102 (93%)
+     - 32/34 (94%)
+     - A doubled edge after lock, and a bad or absent second edge before it
+       (``ctrl_unit``).
+   * - ``kfs_ingress_source``
+     - 98/98 (100%)
+     - 18/20 (90%)
+     - Clipping of tone plus noise. A test-source case at full amplitude would
+       reach it.
+   * - ``kfs_filterbank_table``
+     - 39/39 (100%)
+     - 18/20 (90%)
+     - A table access while the RAM port is busy.
+
+Control is measured only from the top level for now. In the coverage build
+the control unit test stops on the assertion ``a_cfg_changes_at_arm_or_idle``
+at 21,626 ns in its armed-commit test, with every seed, so it writes no
+database and its later tests (PPS, interrupts, statistics, reset) do not run. With coverage on, Verilator also reports a combinational loop from
+``pps_accept`` through the testbench (UNOPTFLAT), which the ordinary build
+does not show. The coverage build of that test therefore adds
+``-Wno-UNOPTFLAT``.
+
+Single points also remain open in the histogram (a bin count at full scale),
+the Stokes unit (a per-spectrum saturation count above 65,535, which needs
+LOG2_POINTS 15 or more), the wrap of the DMA FIFO row pointers, the ring reload with a
+negative difference, and one implicit ``else`` in the ring's burst former.
+
+Cover points
+------------
+
+``dv/tb/kfs_cover.sv`` names the cover points. They are taken from the unit
+specifications and the design review, and they are measured on the top-level
+scenarios only.
+
+=============================  ==================================================  =======
+Cover point                    Condition                                           Count
+=============================  ==================================================  =======
+``commit_while_running``       the ingress takes an armed commit while running     5
+``commit_completed``           a commit reaches the last unit                      5
+``late_arm_refused``           an arm of a passed spectrum is refused              1
+``start_on_pps``               a start is taken on an accepted PPS edge            **0**
+``pps_missing_flagged``        a missing PPS edge is flagged                       1
+``pps_doubled_flagged``        a doubled PPS edge is flagged                       **0**
+``apb_error_response``         an APB access ends with PSLVERR                     **0**
+``table_write_refused``        a unit refuses a table access                       **0**
+``interrupt_raised``           the interrupt output rises                          **0**
+``reset_while_running``        rst_n is asserted while the chain runs              10
+``zero_filled_cycle``          a lane valid drops while running                    11
+``histogram_forwarded``        two histogram samples meet on one bin               67
+``fft_stage_overflow``         an FFT stage saturates                              29,032
+``stokes_saturated``           a Stokes product saturates                          1,073
+``sk_block_blanked``           a release pass carries a blanked SK block           1,264
+``sk_block_blanked_by_diode``  the blanked block holds a diode transition          936
+``sk_block_flagged``           a release pass carries a flagged channel            367
+``sk_s2_saturated``            a released S2 sum is at full scale                  **0**
+``stop_during_dump``           a stop reaches the integrator with a record open    16
+``restart_mid_record``         a restart reaches it with a record open             4
+``integrator_record_aborted``  the integrator aborts a record                      19
+``filterbank_record_aborted``  the filterbank aborts a record                      **0**
+``ring_full_drop_integrator``  ring 0 refuses a record for lack of space           12
+``ring_full_drop_filterbank``  ring 1 refuses a record for lack of space           **0**
+``fifo_overflow_aborted``      a record is aborted on a FIFO overflow              **0**
+``both_rings_offer``           both rings offer a burst in one cycle               340
+``outstanding_at_limit``       32 bursts are outstanding                           **0**
+``axi_error_taken``            a write response carries an error                   1
+``publish_after_axi_error``    a record is published after error recovery          243
+=============================  ==================================================  =======
+
+The ten missed points are reached in the unit tests but in no top-level
+scenario:
+
+- ``start_on_pps``, ``pps_doubled_flagged``, ``apb_error_response``,
+  ``table_write_refused`` and ``interrupt_raised`` are exercised by
+  ``ctrl_unit``. A top-level case that starts on PPS with a doubled edge,
+  enables interrupts, writes a table while running and touches an unmapped
+  address would reach all five.
+- ``sk_s2_saturated`` is reached by the ``s2sat`` case of
+  ``sk_integrator_unit``. A top-level case needs M = 256 with ``s2_shift``
+  below the smallest safe value.
+- ``fifo_overflow_aborted`` and ``outstanding_at_limit`` are reached by the
+  ``fifo_overflow`` and ``throughput`` cases of ``dma_unit``. At the top level
+  they need long write-response delays while both rings are busy.
+- ``ring_full_drop_filterbank`` needs a top-level case with a small ring 1 that
+  the host does not drain, and ``filterbank_record_aborted`` needs a stop or
+  commit while a filterbank record with S above 1 is open.
