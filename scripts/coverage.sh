@@ -239,6 +239,16 @@ with open(os.path.join(tree, cover_path), encoding="utf-8") as handle:
     named = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
 if not named:
     errors.append(f"no cover points found in {cover_path}")
+# Missed points listed in the known issues, each with its reason, are reported but do not fail
+known_missed = {}
+known_path = os.path.join(tree, "dv/coverage/known_missed.txt")
+if os.path.exists(known_path):
+    for text in open(known_path, encoding="utf-8"):
+        if text.strip() and not text.startswith("#"):
+            name, _, reason = text.strip().partition(" ")
+            if not reason.strip():
+                errors.append(f"known missed cover point {name} has no reason")
+            known_missed[name] = reason.strip()
 print()
 print("Cover points")
 for name in named:
@@ -247,8 +257,12 @@ for name in named:
         errors.append(f"cover point {name} is not in the coverage data")
     else:
         print(f"  {name:32s} {cover_hits[name]}")
-        if not cover_hits[name]:
+        if not cover_hits[name] and name in known_missed:
+            print(f"  {'':32s} KNOWN: {known_missed[name]}")
+        elif not cover_hits[name]:
             errors.append(f"cover point {name} missed")
+        elif name in known_missed:
+            print(f"  {'':32s} hit now, remove it from dv/coverage/known_missed.txt")
 
 # VERDICT
 line_total = percent(total[0], total[1])
