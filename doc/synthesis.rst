@@ -1,0 +1,215 @@
+Synthesis
+=========
+
+We synthesize every unit on its own at full size (``LOG2_POINTS`` = 17) with
+the synth step of the stock OpenROAD flow on ASAP7. The RAM wrappers are built
+with ``KFS_ASAP7_MACROS`` defined, so every array over 4,096 bits is tiled from
+the PDK's fakeram7 and fakeregfile stand-in macros and smaller arrays stay in
+flops. ``make synth`` runs ``syn/run_synth.sh``, which synthesizes two units at
+a time, and then ``syn/report.py``, which prints the results table and writes
+it to ``build/synth/report.txt``.
+
+Flow settings
+-------------
+
+One configuration (``syn/config.mk``) serves every unit. The run script sets
+the unit, its file list and its top parameter through the environment, and
+the flow's work area for each unit is ``build/synth/<unit>/``.
+
+- The frontend is slang (``SYNTH_HDL_FRONTEND = slang``) with
+  ``-D KFS_ASAP7_MACROS``. ``LOG2_POINTS`` reaches the top through
+  ``VERILOG_TOP_PARAMS``. ``kfs_stokes`` has no size parameter and gets none.
+- ``SYNTH_ARGS = -noabc`` skips the ABC pass inside Yosys's generic script.
+  The flow's own ABC mapping still runs once at the end against the 2,604 ps
+  clock, and it takes about 90% of the run time.
+- The standard cells are the RVT NLDM libraries at the slow corner
+  (``CORNER = WC``).
+- All twelve macro shapes of ``kfs_macro_pkg`` are listed in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, although a unit uses only a few.
+  The shape case in the macro shims names every shape, and slang refuses the
+  shim if any of them is undefined, even in a branch that is not taken.
+- The file list of a unit is ``kfs_pkg``, ``kfs_macro_pkg``, the two macro
+  shims and the two RAM wrappers, followed by the unit's own lines of
+  ``rtl/kfs.f``.
+- The flow's memory check is left at its default of 4,096 bits, so an array
+  over that size that does not go through a wrapper stops the unit.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` is shared by every unit. The port budgets assume that
+a unit's neighbour launches and captures on the same clock edge, so each side
+of a unit boundary takes 30% of the cycle. The minimum delays keep the hold
+checks meaningful at the ports.
+
+====================================  ===========  ===========
+Constraint                            Maximum      Minimum
+====================================  ===========  ===========
+``clk`` period                        2,604 ps
+Input delay, every input but ``clk``  781 ps       130 ps
+Output delay, every output            781 ps       130 ps
+Input delay, ``pps``                  1,302 ps     260 ps
+====================================  ===========  ===========
+
+PPS arrives retimed to ``clk`` by the board and is registered once without a
+synchronizer, so it is timed as a synchronous input. Its board path is longer
+than a unit neighbour's, so it gets half the cycle. The constraint only
+applies to ``kfs_ctrl``, the one unit with a ``pps`` port.
+
+Counting bits and area
+----------------------
+
+- Logical bits are the sum of ``WIDTH`` x ``DEPTH`` over every ``kfs_ram_sp``
+  and ``kfs_ram_1r1w`` instance above 4,096 bits. They are read from the
+  hierarchy that slang elaborates from the same files, define and parameter
+  (``build/synth/<unit>/hierarchy.json``).
+- Macro bits and macro counts come from the fakeram7 and fakeregfile
+  instances in the synthesized netlist, each at its nominal size.
+- The report checks that the macro counts of the netlist agree with
+  ``synth_stat.txt``, that every macro lies below exactly one counted wrapper,
+  and that every counted wrapper holds at least its logical bits in macros.
+- Cell area is the chip area of ``synth_stat.txt`` minus the Liberty area of
+  the macros. Macro area is given separately.
+- The SRAM check compares the total of logical bits with 44,000,000 bits.
+  It needs only the elaborated hierarchy, so it runs even when a unit stops
+  later in the flow.
+
+``make synth`` exits non-zero when a unit fails, a report cannot be read, a
+cross-check disagrees or the total is over the limit.
+
+Results
+-------
+
+The figures below are those printed by ``make synth`` on the current tree.
+Bits are logical bits as the RTL declares them, and macro bits are the
+nominal capacity of the stand-in macros that hold them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 13 13 26 12 12 10
+
+   * - Unit
+     - Logical bits
+     - Macro bits
+     - Macros
+     - Cell area (µm²)
+     - Macro area (µm²)
+     - Wall time (s)
+   * - ``kfs_ingress``
+     - 16,384
+     - 16,384
+     - 2 fakeram7_256x32
+     - 4,416.5
+     - 688.0
+     - 156
+   * - ``kfs_pfb``
+     - 11,010,048
+     - 11,010,048
+     - 96 fakeram7_256x256, 576 fakeram7_256x32
+     - 18,981.1
+     - 462,316.1
+     - 685
+   * - ``kfs_fft``
+     - 4,677,696
+     - failed
+     -
+     -
+     -
+     - 70
+   * - ``kfs_separate``
+     - 4,718,592
+     - 6,029,312
+     - 4,096 fakeregfile_32x46
+     - 30,206.5
+     - 337,563.6
+     - 953
+   * - ``kfs_stokes``
+     - 0
+     - 0
+     - none
+     - 9,849.1
+     - 0
+     - 553
+   * - ``kfs_sk``
+     - 10,027,008
+     - failed
+     -
+     -
+     -
+     - 35
+   * - ``kfs_integrator``
+     - 9,437,184
+     - 9,437,184
+     - 1,152 fakeram7_128x64
+     - 17,607.1
+     - 396,270.7
+     - 475
+   * - ``kfs_filterbank``
+     - 3,145,728
+     - 3,186,688
+     - 1,152 fakeram7_64x21, 1,024 fakeram7_64x25
+     - 13,504.0
+     - 133,810.6
+     - 419
+   * - ``kfs_dma``
+     - 786,432
+     - 786,432
+     - 96 fakeregfile_128x64
+     - 12,029.4
+     - 26,418.0
+     - 250
+   * - ``kfs_ctrl``
+     - 0
+     - 0
+     - none
+     - 1,631.2
+     - 0
+     - 86
+   * - Total
+     - 43,819,072
+     - 30,466,048
+     - 8,194
+     - 108,224.9
+     - 1,357,067.1
+     -
+
+The SRAM check passes with 43,819,072 logical bits against the limit of
+44,000,000. The macro and area totals leave out ``kfs_fft`` and ``kfs_sk``,
+so ``make synth`` still exits non-zero.
+
+Notes on the figures:
+
+- ``kfs_fft`` stops at the flow's memory check. The flop rings of
+  ``rtl/fft/kfs_fft_delay.sv`` line 68 hold 63, 31 and 15 words of 288 bits
+  in stages 7 to 9, and Yosys turns the 13 coarse twiddle tables of
+  ``rtl/fft/kfs_twiddle_table.sv`` lines 671 to 802 into ROMs of 256 x 35
+  bits. All of them are over 4,096 bits. Its logical bits come from the
+  hierarchy alone.
+- ``kfs_sk`` stops at the same check, because the pipeline array ``old_q``
+  of ``rtl/sk/kfs_sk.sv`` line 214 is one entry of 9,728 bits, which Yosys
+  collects as a memory.
+- The FFT keeps the short delay lines and the registers around each delay
+  RAM in flops outside the wrappers, so its row is 40,608 bits below the N-8
+  words of 36 bits in the architecture's On-chip SRAM budget.
+- The reorder buffer of ``kfs_separate`` needs two ports, and the largest
+  two-port stand-in holds 8,192 bits. The tiling picks the shape with the
+  least capacity, which is fakeregfile_32x46, so the buffer takes 4,096
+  macros and 6.03 Mbit for 4.72 Mbit of data. That count matters for
+  placement more than for the bit limit.
+- The filterbank's 184-bit gain and offset words do not fill whole macro
+  columns, which costs 40,960 bits of padding.
+- Macro area dominates every unit with memory. The fakeram figures are
+  stand-ins and say nothing about the density of a real memory compiler.
+- Wall times are for two units at a time on a shared 8-core machine, and they
+  varied by up to a factor of two between runs.
+
+What was not run
+----------------
+
+- The netlists are not timed. The synth step does not run timing, and a
+  timing report on the unbuffered netlist means little. On ``kfs_pfb``, for
+  example, a net on the coefficient RAM address path drives 580 loads until
+  the floorplan step buffers it. Timing is left to ``make pnr``.
+- The top level is not synthesized as one block, only unit by unit.
+- The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which
+  checks its syntax and port names but not the paths.

@@ -1,0 +1,35 @@
+# DESIGN
+# run_synth.sh sets the KFS_ variables for one unit at a time.
+export PLATFORM = asap7
+export DESIGN_NAME = $(KFS_TOP)
+export DESIGN_NICKNAME = $(KFS_UNIT)
+
+export VERILOG_FILES = $(KFS_VERILOG_FILES)
+export SDC_FILE = $(KFS_ROOT)/syn/constraint.sdc
+
+# FRONTEND
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D KFS_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(KFS_TOP_PARAMS)
+
+# RAM MACROS
+# Every shape stays listed because the wrapper's shape case names them all,
+# and the slang frontend refuses a module it cannot find in any branch.
+KFS_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+             fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(KFS_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(KFS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOW SETTINGS
+export ADDER_MAP_FILE :=
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

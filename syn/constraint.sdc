@@ -1,0 +1,27 @@
+set clk_period 2604
+set clk_port [get_ports clk]
+create_clock -name clk -period $clk_period $clk_port
+
+# PORT BUDGETS
+# Unit ports meet neighbours that launch and capture on the same edge, so
+# each side takes a share of the cycle. The minimum keeps hold checks real.
+set input_max [expr {0.30 * $clk_period}]
+set input_min [expr {0.05 * $clk_period}]
+set output_max [expr {0.30 * $clk_period}]
+set output_min [expr {0.05 * $clk_period}]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# PPS
+# The board retimes PPS to clk and it is registered once inside, with no
+# synchronizer, so it is timed as a data input. Its board path is longer
+# than a unit neighbour's, so the maximum is raised.
+set pps_port [get_ports -quiet pps]
+if {[llength $pps_port] > 0} {
+  set_input_delay -clock clk -max [expr {0.50 * $clk_period}] $pps_port
+  set_input_delay -clock clk -min [expr {0.10 * $clk_period}] $pps_port
+}
