@@ -34,7 +34,8 @@ module kfs_ingress_histogram
   logic            active_q;
   logic      [2:0] drain_q;  // cycles until the last sample is written
   count_t          beat_count_q;
-  count_t          last_beat_q;
+  count_t          beat_count_next;
+  count_t          length_q;
   logic            take_sample;
   bin_pair_t       sample_bins;
 
@@ -44,24 +45,28 @@ module kfs_ingress_histogram
   assign sample_bins[0] = beat_x[beat_count_q[3:1]] ^ 8'h80;
   assign sample_bins[1] = beat_y[beat_count_q[3:1]] ^ 8'h80;
 
+  // The end test compares the next count with the length, so the length is
+  // stored as it arrives and no decrement sits behind the input port.
+  assign beat_count_next = beat_count_q + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q     <= 1'b0;
       drain_q      <= '0;
       beat_count_q <= '0;
-      last_beat_q  <= '0;
+      length_q     <= '0;
     end else if (start) begin
       active_q     <= (cycles != '0);
       drain_q      <= '0;
       beat_count_q <= '0;
-      last_beat_q  <= cycles - 1'b1;
+      length_q     <= cycles;
     end else begin
       if (drain_q != '0) begin
         drain_q <= drain_q - 1'b1;
       end
       if (active_q && beat_valid) begin
-        beat_count_q <= beat_count_q + 1'b1;
-        if (beat_count_q == last_beat_q) begin
+        beat_count_q <= beat_count_next;
+        if (beat_count_next == length_q) begin
           active_q <= 1'b0;
           drain_q  <= 3'(DRAIN_CYCLES);
         end

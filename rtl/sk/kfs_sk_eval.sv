@@ -16,10 +16,16 @@ module kfs_sk_eval
   localparam int unsigned CLAMP_W = 39;  // values clamp at 2^38
   localparam logic [CLAMP_W-1:0] ClampValue = CLAMP_W'(1) << (CLAMP_W - 1);
   localparam int unsigned SPLIT = 19;
+  localparam int unsigned M_PART_W = 3;  // M is taken three bits at a time
+  localparam int unsigned PART_W = SK_S2_W + M_PART_W;
 
   // STAGE 1: M TIMES S2, NORMALIZE S1
-  logic [V_W-1:0] v_low_e1;
-  logic [V_W-1:0] v_high_e1;
+  // M times S2 is three 28 x 3 partial products here, summed over stages 2
+  // and 3, because v is not needed before stage 6 and a 28 x 4 product did
+  // not fit the cycle with the margin.
+  logic [PART_W-1:0] part_low_e1;
+  logic [PART_W-1:0] part_mid_e1;
+  logic [PART_W-1:0] part_high_e1;
   logic [15:0] mantissa_e1;
   logic signed [5:0] exponent_e1;
   logic s1_zero_e1;
@@ -42,16 +48,18 @@ module kfs_sk_eval
   assign s1_left = s1_e0 << (5'd24 - length_s1);
 
   always_ff @(posedge clk) begin
-    v_low_e1     <= V_W'(s2_e0) * V_W'(sk_m_e0[4:0]);
-    v_high_e1    <= V_W'(s2_e0) * V_W'(sk_m_e0[SK_M_W-1:5]);
+    part_low_e1  <= PART_W'(s2_e0) * PART_W'(sk_m_e0[2:0]);
+    part_mid_e1  <= PART_W'(s2_e0) * PART_W'(sk_m_e0[5:3]);
+    part_high_e1 <= PART_W'(s2_e0) * PART_W'(sk_m_e0[8:6]);
     mantissa_e1  <= s1_left[SK_SUM_W-1-:16];
     exponent_e1  <= 6'(signed'({1'b0, length_s1})) - 6'sd16;
     s1_zero_e1   <= (s1_e0 == '0);
     saturated_e1 <= (s2_e0 == '1);
   end
 
-  // STAGE 2: SUM V, SQUARE PARTIALS, EXPONENT DIFFERENCE
-  logic [V_W-1:0] v_e2;
+  // STAGE 2: LOW SIX BITS OF M, SQUARE PARTIALS, EXPONENT DIFFERENCE
+  logic [V_W-1:0] v_low_e2;
+  logic [PART_W-1:0] part_high_e2;
   logic [23:0] square_low_e2;
   logic [23:0] square_high_e2;
   logic signed [7:0] shift_e2;
@@ -59,7 +67,8 @@ module kfs_sk_eval
   logic saturated_e2;
 
   always_ff @(posedge clk) begin
-    v_e2 <= v_low_e1 + (v_high_e1 << 5);
+    v_low_e2 <= V_W'(part_low_e1) + (V_W'(part_mid_e1) << M_PART_W);
+    part_high_e2 <= part_high_e1;
     square_low_e2 <= 24'(mantissa_e1) * 24'(mantissa_e1[7:0]);
     square_high_e2 <= 24'(mantissa_e1) * 24'(mantissa_e1[15:8]);
     shift_e2 <= 8'(signed'({1'b0, s2_shift_e1})) - 8'sd4 - 8'(exponent_e1 <<< 1);
@@ -67,7 +76,7 @@ module kfs_sk_eval
     saturated_e2 <= saturated_e1;
   end
 
-  // STAGE 3: Q FROM THE SQUARE
+  // STAGE 3: V AND Q FROM THE SQUARE
   logic [V_W-1:0] v_e3;
   logic [15:0] q_e3;
   logic signed [7:0] shift_e3;
@@ -81,7 +90,7 @@ module kfs_sk_eval
   assign square = 32'(square_low_e2) + (32'(square_high_e2) << 8);
 
   always_ff @(posedge clk) begin
-    v_e3 <= v_e2;
+    v_e3 <= v_low_e2 + (V_W'(part_high_e2) << (2 * M_PART_W));
     q_e3 <= square[31:16];
     shift_e3 <= shift_e2;
     s1_zero_e3 <= s1_zero_e2;

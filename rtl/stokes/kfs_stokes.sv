@@ -103,8 +103,7 @@ module kfs_stokes
 
   // STAGE 2, PARTIAL PRODUCTS
   // Each 18 x 18 product is split on the second factor into a signed high
-  // part and an unsigned 9-bit low part. Sums of two partial products per
-  // output keep every adder under 32 bits.
+  // part and an unsigned 9-bit low part.
   /* verilator lint_off UNUSEDSIGNAL */  // each function uses its own half of b
   function automatic partial_t times_high(data_t a, data_t b);
     logic signed [DATA_W-SPLIT_W-1:0] high;
@@ -119,36 +118,77 @@ module kfs_stokes
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  partial_t [CHANNELS-1:0][PRODUCTS-1:0] s2_high;
-  partial_t [CHANNELS-1:0][PRODUCTS-1:0] s2_low;
+  // Operands of each output, value = a.b + c.d (or a.b - c.d for xy_im)
+  data_t [CHANNELS-1:0][PRODUCTS-1:0] factor_a;
+  data_t [CHANNELS-1:0][PRODUCTS-1:0] factor_b;
+  data_t [CHANNELS-1:0][PRODUCTS-1:0] factor_c;
+  data_t [CHANNELS-1:0][PRODUCTS-1:0] factor_d;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      factor_a[c] = {s1_xi[c], s1_xr[c], s1_yr[c], s1_xr[c]};
+      factor_b[c] = {s1_yr[c], s1_yr[c], s1_yr[c], s1_xr[c]};
+      factor_c[c] = {s1_yi[c], s1_xi[c], s1_yi[c], s1_xi[c]};
+      factor_d[c] = {s1_xr[c], s1_yi[c], s1_yi[c], s1_xi[c]};
+    end
+  end
+
+  // The two products of an output are summed in stage 3, not here, because a
+  // multiply followed by a sum did not fit the cycle with the margin.
+  partial_t [CHANNELS-1:0][PRODUCTS-1:0] s2_high_ab;
+  partial_t [CHANNELS-1:0][PRODUCTS-1:0] s2_low_ab;
+  partial_t [CHANNELS-1:0][PRODUCTS-1:0] s2_high_cd;
+  partial_t [CHANNELS-1:0][PRODUCTS-1:0] s2_low_cd;
   logic     [         4:0]               s2_shift;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
-      s2_high[c][0] <= times_high(s1_xr[c], s1_xr[c]) + times_high(s1_xi[c], s1_xi[c]);
-      s2_low[c][0]  <= times_low(s1_xr[c], s1_xr[c]) + times_low(s1_xi[c], s1_xi[c]);
-      s2_high[c][1] <= times_high(s1_yr[c], s1_yr[c]) + times_high(s1_yi[c], s1_yi[c]);
-      s2_low[c][1]  <= times_low(s1_yr[c], s1_yr[c]) + times_low(s1_yi[c], s1_yi[c]);
-      s2_high[c][2] <= times_high(s1_xr[c], s1_yr[c]) + times_high(s1_xi[c], s1_yi[c]);
-      s2_low[c][2]  <= times_low(s1_xr[c], s1_yr[c]) + times_low(s1_xi[c], s1_yi[c]);
-      s2_high[c][3] <= times_high(s1_xi[c], s1_yr[c]) - times_high(s1_yi[c], s1_xr[c]);
-      s2_low[c][3]  <= times_low(s1_xi[c], s1_yr[c]) - times_low(s1_yi[c], s1_xr[c]);
+      for (int p = 0; p < PRODUCTS; p++) begin
+        s2_high_ab[c][p] <= times_high(factor_a[c][p], factor_b[c][p]);
+        s2_low_ab[c][p]  <= times_low(factor_a[c][p], factor_b[c][p]);
+        s2_high_cd[c][p] <= times_high(factor_c[c][p], factor_d[c][p]);
+        s2_low_cd[c][p]  <= times_low(factor_c[c][p], factor_d[c][p]);
+      end
     end
     s2_shift <= s1_shift;
   end
 
   // STAGE 3, FULL-PRECISION VALUES
-  // The low 9 bits come straight from the low partial product, and only the
-  // upper part needs an adder.
+  // The low 9 bits are summed on their own and their carry joins the upper
+  // sum, so no adder is wider than 28 bits.
+  localparam int unsigned UPPER_W = VALUE_W - SPLIT_W;
+  localparam int unsigned XY_IM = 3;
+
+  typedef logic signed [SPLIT_W+1:0] low_t;
+  typedef logic signed [UPPER_W-1:0] upper_t;
+
   value_t [CHANNELS-1:0][PRODUCTS-1:0] s3_value;
   logic   [         4:0]               s3_shift;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
       for (int p = 0; p < PRODUCTS; p++) begin
-        logic signed [VALUE_W-SPLIT_W-1:0] upper;
-        upper = (VALUE_W - SPLIT_W)'(s2_high[c][p]) + (VALUE_W - SPLIT_W)'(s2_low[c][p] >>> SPLIT_W);
-        s3_value[c][p] <= {upper, s2_low[c][p][SPLIT_W-1:0]};
+        low_t   low_ab;
+        low_t   low_cd;
+        low_t   low_sum;
+        low_t   low_carry;
+        upper_t upper;
+        low_ab = low_t'({1'b0, s2_low_ab[c][p][SPLIT_W-1:0]});
+        low_cd = low_t'({1'b0, s2_low_cd[c][p][SPLIT_W-1:0]});
+        if (p == XY_IM) begin
+          low_sum = low_ab - low_cd;
+          low_carry = low_sum >>> SPLIT_W;
+          upper = upper_t'(s2_high_ab[c][p]) - upper_t'(s2_high_cd[c][p])
+                + upper_t'(s2_low_ab[c][p] >>> SPLIT_W) - upper_t'(s2_low_cd[c][p] >>> SPLIT_W)
+                + upper_t'(low_carry);
+        end else begin
+          low_sum = low_ab + low_cd;
+          low_carry = low_sum >>> SPLIT_W;
+          upper = upper_t'(s2_high_ab[c][p]) + upper_t'(s2_high_cd[c][p])
+                + upper_t'(s2_low_ab[c][p] >>> SPLIT_W) + upper_t'(s2_low_cd[c][p] >>> SPLIT_W)
+                + upper_t'(low_carry);
+        end
+        s3_value[c][p] <= {upper, low_sum[SPLIT_W-1:0]};
       end
     end
     s3_shift <= s2_shift;
