@@ -211,9 +211,10 @@ module kfs_sk
   // OLD WORD
   sk_beat_t [1:0] sum_rdata_s3;
   channel_bits_t [1:0] mask_rdata_s3;
-  sk_beat_t old_q[4:LAST_STAGE-1];
-  channel_bits_t mask_old_q[4:LAST_STAGE-1];
-  channel_bits_t saturated_q[5:LAST_STAGE-1];
+  // Packed, so synthesis keeps these stages as flops rather than a memory
+  sk_beat_t [LAST_STAGE-1:4] old_q;
+  channel_bits_t [LAST_STAGE-1:4] mask_old_q;
+  channel_bits_t [LAST_STAGE-1:5] saturated_q;
 
   always_ff @(posedge clk) begin
     sum_rdata_s3 <= sum_rdata;
