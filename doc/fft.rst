@@ -181,7 +181,10 @@ one result per cycle. Delay lines of 128 words and more are single-port RAMs of
 D_j/2-1 double words per stage, eight lanes wide (read on one cycle, written on
 the next), with the remaining two words of delay in flops. Shorter delay lines
 are flops. All stages are positioned from one frame position counter at the
-input, and each twiddle index is computed seven cycles ahead of its data.
+input. Each twiddle index is computed eight cycles ahead of its data. The
+index register takes one cycle and the generator six, and every complex
+multiplier registers its own copy of the twiddle in the last cycle, because a
+rotator's single generator drives eight lanes.
 
 =============================  ==========  ==============================
 Pipeline element               Cycles      Count

@@ -1,10 +1,12 @@
 // Complex multiply by a Q1.15 twiddle with rounding and symmetric saturation.
 module kfs_fft_cmul
   import kfs_pkg::*;
-(
+#(
+    parameter bit FIXED_TWIDDLE = 1'b0  // twiddle is a constant, no copy needed
+) (
     input  logic                         clk,
     input  kfs_complex_t                 data_in,
-    input  logic signed  [TWIDDLE_W-1:0] twiddle_re,
+    input  logic signed  [TWIDDLE_W-1:0] twiddle_re,  // one cycle ahead of data_in
     input  logic signed  [TWIDDLE_W-1:0] twiddle_im,
     output kfs_complex_t                 data_out,
     output logic                         saturated    // with data_out
@@ -16,6 +18,25 @@ module kfs_fft_cmul
   localparam int unsigned HIGH_W = PRODUCT_W - ROUND_SHIFT + 1;
   localparam logic signed [HIGH_W-1:0] DATA_MAX = HIGH_W'((1 << (DATA_W - 1)) - 1);
 
+  // TWIDDLE COPY
+  // Every multiplier takes its own copy of the twiddle a cycle ahead of the
+  // data. A rotator's one generator drives eight lanes, and that fanout in
+  // front of the multiply was over the cycle. The keep stops synthesis from
+  // merging the eight equal copies back into one.
+  logic signed [TWIDDLE_W-1:0] twiddle_re_q;
+  logic signed [TWIDDLE_W-1:0] twiddle_im_q;
+
+  if (FIXED_TWIDDLE) begin : g_fixed
+    assign twiddle_re_q = twiddle_re;
+    assign twiddle_im_q = twiddle_im;
+  end else begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      twiddle_re_q <= twiddle_re;
+      twiddle_im_q <= twiddle_im;
+    end
+  end
+
   // PRODUCTS
   logic signed [PRODUCT_W-1:0] re_re_s1;
   logic signed [PRODUCT_W-1:0] im_im_s1;
@@ -23,10 +44,10 @@ module kfs_fft_cmul
   logic signed [PRODUCT_W-1:0] im_re_s1;
 
   always_ff @(posedge clk) begin
-    re_re_s1 <= data_in.re * twiddle_re;
-    im_im_s1 <= data_in.im * twiddle_im;
-    re_im_s1 <= data_in.re * twiddle_im;
-    im_re_s1 <= data_in.im * twiddle_re;
+    re_re_s1 <= data_in.re * twiddle_re_q;
+    im_im_s1 <= data_in.im * twiddle_im_q;
+    re_im_s1 <= data_in.re * twiddle_im_q;
+    im_re_s1 <= data_in.im * twiddle_re_q;
   end
 
   // SPLIT SUMS

@@ -143,7 +143,9 @@ module kfs_fft_cross
     end
   end
 
-  kfs_fft_cmul u_cmul_eighth (
+  kfs_fft_cmul #(
+      .FIXED_TWIDDLE(1'b1)
+  ) u_cmul_eighth (
       .clk       (clk),
       .data_in   (first_s1[5]),
       .twiddle_re(HALF_ROOT),
@@ -152,7 +154,9 @@ module kfs_fft_cross
       .saturated (rotate_saturated[0])
   );
 
-  kfs_fft_cmul u_cmul_three_eighths (
+  kfs_fft_cmul #(
+      .FIXED_TWIDDLE(1'b1)
+  ) u_cmul_three_eighths (
       .clk       (clk),
       .data_in   (first_s1[7]),
       .twiddle_re(-HALF_ROOT),

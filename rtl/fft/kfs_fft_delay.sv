@@ -19,11 +19,19 @@ module kfs_fft_delay #(
     localparam int unsigned WORDS = DEPTH / 2 - 1;
     localparam int unsigned ADDR_W = $clog2(WORDS);
 
-    logic               odd_q;
-    logic [ ADDR_W-1:0] address_q;
-    logic [  WIDTH-1:0] hold_q;
-    logic [2*WIDTH-1:0] read_data;
-    logic [2*WIDTH-1:0] read_data_q;
+    localparam int unsigned SELECT_COPIES = 8;
+    localparam int unsigned SLICE_W = WIDTH / SELECT_COPIES;
+
+    if (WIDTH % SELECT_COPIES != 0) begin : g_width_check
+      $error("kfs_fft_delay: WIDTH must be a multiple of %0d", SELECT_COPIES);
+    end
+
+    logic                     odd_q;
+    logic [SELECT_COPIES-1:0] high_half_q;
+    logic [       ADDR_W-1:0] address_q;
+    logic [        WIDTH-1:0] hold_q;
+    logic [      2*WIDTH-1:0] read_data;
+    logic [      2*WIDTH-1:0] read_data_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -37,10 +45,20 @@ module kfs_fft_delay #(
       end
     end
 
+    // OUTPUT SELECT COPIES
+    // The half select drives every bit of the output, so it is held in one
+    // copy per slice, equal to odd_q from the second cycle after reset. The
+    // keep stops synthesis from merging the copies with odd_q, and they have
+    // no reset because the delay line holds no valid data that early.
+    (* keep *)
     always_ff @(posedge clk) begin
-      if (!odd_q) begin
-        hold_q <= data_in;
-      end
+      high_half_q <= {SELECT_COPIES{~odd_q}};
+    end
+
+    // The hold register loads every cycle, because only its even-cycle word
+    // is written, and an enable would add the select's fanout again.
+    always_ff @(posedge clk) begin
+      hold_q      <= data_in;
       read_data_q <= read_data;
     end
 
@@ -57,7 +75,10 @@ module kfs_fft_delay #(
     );
 
     // The low half was taken in on an even cycle and leaves on an even cycle.
-    assign data_out = odd_q ? read_data_q[2*WIDTH-1:WIDTH] : read_data_q[WIDTH-1:0];
+    for (genvar slice = 0; slice < SELECT_COPIES; slice++) begin : g_slice
+      assign data_out[slice*SLICE_W+:SLICE_W] = high_half_q[slice]
+          ? read_data_q[WIDTH+slice*SLICE_W+:SLICE_W] : read_data_q[slice*SLICE_W+:SLICE_W];
+    end
 
   end else if (DEPTH > 1) begin : g_flops
     // FLOP RING

@@ -22,7 +22,7 @@ module kfs_fft_lane_rotator
 
   localparam int unsigned FRAME_CYCLES = 1 << POSITION_W;
   localparam int unsigned MULTIPLY_CYCLES = 3;
-  localparam int unsigned TWIDDLE_LEAD = 7;
+  localparam int unsigned TWIDDLE_LEAD = 8;  // index register, generator, multiplier copy
 
   // OUTPUT BIN
   logic [POSITION_W-1:0] request_position;

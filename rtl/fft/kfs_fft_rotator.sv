@@ -23,12 +23,12 @@ module kfs_fft_rotator
 
   localparam int unsigned FRAME_CYCLES = 1 << POSITION_W;
   localparam int unsigned MULTIPLY_CYCLES = 3;
-  localparam int unsigned TWIDDLE_LEAD = 7;  // index register and generator
+  localparam int unsigned TWIDDLE_LEAD = 8;  // index register, generator, multiplier copy
   localparam int unsigned REMAINDER_W = POSITION_W - 2 - 2 * PAIR;
   localparam int unsigned LOW_BIT = POSITION_W - 2 - 2 * PAIR;
 
   // TWIDDLE INDEX
-  // The index is formed seven cycles ahead from the frame position, so the
+  // The index is formed eight cycles ahead from the frame position, so the
   // twiddle meets its data at the multiplier input.
   logic        [ POSITION_W-1:0] request_position;
   logic        [            1:0] multiple;
