@@ -4,7 +4,8 @@ export TMPDIR := /tmp
 
 .PHONY: ci lint elab test mutants formal model targets synth coverage clean
 
-ci: lint elab test mutants
+ci:
+	scripts/ci.sh
 
 lint:
 	scripts/lint.sh
