@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test mutants formal model targets synth coverage clean
+.PHONY: ci lint elab test mutants formal model targets synth timing coverage clean
 
 ci:
 	scripts/ci.sh
@@ -27,6 +27,12 @@ targets:
 
 synth:
 	status=0; syn/run_synth.sh || status=1; python3 syn/report.py || status=1; exit $$status
+
+timing:
+	for unit in kfs_ingress kfs_pfb kfs_separate kfs_stokes kfs_sk kfs_integrator kfs_filterbank; do \
+	  syn/timing_unit.sh $$unit || exit 1; done
+	syn/timing_fft.sh kfs_twiddle 17
+	syn/timing_fft.sh kfs_fft 10
 
 coverage:
 	scripts/coverage.sh

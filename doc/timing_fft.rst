@@ -55,12 +55,12 @@ kfs_fft        LOG2_POINTS=17       macros  not run             -9,798, see belo
 kfs_fft_delay  DEPTH=8192           macros  -9,913              -9,800, see below
 =============  ===================  ======  ==================  ===================
 
-At LOG2_POINTS=17 the worst slack outside the delay RAMs is +72 ps, again in
-the rotator multipliers, and the flop delay lines of the short stages have
-+442 ps. Every failing endpoint at that size belongs to the RAM interface of
-the delay lines of 128 words and more. The LOG2_POINTS=17 run was made after
-the multiplier fix and before the delay line fix, which the ``kfs_fft_delay``
-rows measure.
+The LOG2_POINTS=17 row is the final RTL. A full endpoint report was made only
+on an earlier run with the multiplier fix and without the delay line fix. In
+that run the worst slack outside the delay RAMs was +72 ps, again in the
+rotator multipliers, the flop delay lines of the short stages had +442 ps, and
+every failing endpoint belonged to the RAM interface of the delay lines of 128
+words and more.
 
 Fixes
 ~~~~~

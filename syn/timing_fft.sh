@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Slow-corner static timing of kfs_fft or kfs_twiddle after Yosys and ABC mapping to ASAP7.
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
@@ -19,7 +18,7 @@ lib_source="$flow_home/platforms/asap7/lib/NLDM"
 unit="$1"
 case "$unit" in
   kfs_fft | kfs_twiddle)
-    size="${2:-12}"
+    size="${2:-10}"
     param="LOG2_POINTS=$size"
     ;;
   kfs_fft_delay)

@@ -50,28 +50,30 @@ findings and their tests. `sw/kfs_regs.h` is the register header for software.
 
 ## Build and test
 
-The test command is `make ci`, which runs these targets in order.
+The test command is `make ci`. It runs the targets below, with the formal jobs
+beside the others.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17 |
 | `make elab` | Yosys reads the design at 10 and 17 and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every test of `dv/tests/suite.txt`: the model's own tests, each unit test, and the top-level suite at 2^10 |
+| `make coverage` | the same suite with Verilator line coverage, merged, with exclusions and cover points |
+| `make formal` | the SymbiYosys jobs in `formal/` (shadow-register commit, DMA outstanding writes and record atomicity) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against the tests named in it |
 
-Other targets run outside CI.
+Other targets run outside CI because they take long.
 
 | Target | What it runs |
 |---|---|
 | `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL (about 20 minutes) |
 | `make model` | the target measurements on the reference model at 2^17 |
-| `make formal` | the SymbiYosys jobs in `formal/` |
-| `make coverage` | the suite with Verilator line coverage, merged and checked |
-| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros |
+| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, SRAM bits and cell area (about 30 minutes) |
+| `make timing` | post-synthesis static timing per unit at the slow corner |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, and the OpenROAD flow scripts for `make synth`.
-`.ci/run` installs the Python packages.
+Python 3 with NumPy and SciPy, and the OpenROAD flow scripts for `make synth`
+and `make timing`. `.ci/run` installs the Python packages.
 
 ## Verification
 
@@ -80,8 +82,9 @@ the specification. The top-level testbench in `dv/tb` plays each scenario of
 `dv/tests/cases` against `kfs_top` with an ADC model, an APB host, a PPS
 model and an AXI4 memory slave with random ready and late responses, and its
 scoreboard compares every published record with the model, field by field.
-The FFT, separation and DMA have testbenches of their own, as do the other
-units. Checker modules with concurrent assertions are bound into every test.
+Every unit also has a testbench of its own. Checker modules with concurrent
+assertions are bound into every test, and every test starts from random
+initial state on fixed seeds.
 
 ## Measured results
 
@@ -90,27 +93,50 @@ units. Checker modules with concurrent assertions are bound into every test.
 | Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.0 dB | `make targets` |
 | Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.029 dB | `make targets` |
 | X-only white noise, Y against X at the separation output | 80 dB down | 74.5 dB | `make targets` |
+| X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
-| Top-level scenarios matching the model record for record, 2^10 | all | 18 of 18 | `make test` |
+| Top-level scenarios matching the model record for record, 2^10 | all | 20 of 20 | `make test` |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
+| On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,819,072 bits | `make synth` |
+
+`doc/synthesis.rst` gives the bits, macros and cell area per unit, and
+`doc/timing.rst` and `doc/timing_fft.rst` the worst slack per unit. The
+reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 
 ## Known issues
 
 - X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10), against
-  80 dB. The leak is the FFT's rounding noise under the default shift
-  schedule. A tone X-only meets it (86.9 dB on the model).
+  80 dB. The leak is the FFT's rounding noise. No shift schedule with safe
+  headroom reaches 80 dB on the model (best -77.5 dB). Round half to even in
+  the FFT stages with the schedule 17'h15554 reaches -80.1 dB on the model,
+  and one guard bit reaches -82.2 dB but costs SRAM beyond the limit. Neither
+  is in the RTL yet.
+- `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
+  words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
+  the flow refuses. `kfs_sk` failed for the same reason, and its pipeline copy
+  has since been packed, but `make synth` has not been rerun on it. Their SRAM
+  bits in the total come from elaboration.
+- At full size the FFT's RAM delay lines fail timing before placement by
+  about 9.8 ns. The address and write enable of the stage-0 delay RAM drive
+  288 macros, and the RAM wrapper's row select drives a 32-to-1 read
+  multiplexer over 576 bits in the cycle after the read. `make timing` does not
+  run this size, and `doc/timing_fft.rst` gives the command. Every other timed
+  unit meets 384 MHz with a 20% margin before placement. The DMA, control and
+  top level are not timed.
+- `make pnr` is not built, and no layout has been run.
 - Full-rate throughput without drops is shown at 2^10 in the top-level suite
   and at 2^14 in the DMA unit test, not at 2^17.
 - The DMA proofs are bounded (depth 28 with free sources, depth 44 in a narrow
   environment), and record atomicity is proved only in the narrow one.
-- `make pnr` is not built, and no layout has been run. Timing at 384 MHz rests
-  on construction and on the post-synthesis checks in `doc/timing.rst`.
-- `make synth`, `make coverage` and `make formal` are not part of CI yet.
+- Ten cover points are reached only in unit tests, not at the top level
+  (`dv/coverage/known_missed.txt` lists them with their reasons).
 - The reference model does not cover start on PPS, missing or doubled PPS or
-  the alignment-pattern check. Those are covered by the control and ingress
-  unit tests only. The testbench does not compare the noise-diode pin.
-- The optional folded constant twiddle tables for small rotator stages are
-  not built, so every rotator stage has a full generator.
+  the alignment-pattern check, which the control and ingress unit tests cover.
+  The testbench does not compare the noise-diode pin.
+- The folded constant twiddle tables for small rotator stages are not built,
+  so every rotator stage has a full generator.
+- The reorder buffer maps to 4,096 small two-port stand-in macros, which will
+  be hard to place.
 - STAT_FFT_OVERFLOW counts cycles with an overflow pulse, not spectra.
 - A table access waits for the unit's answer without a timeout.
