@@ -99,6 +99,8 @@ initial state on fixed seeds.
 | Top-level scenarios matching the model record for record, 2^10 | all | 20 of 20 | `make test` |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,819,072 bits | `make synth` |
+| RTL line and branch coverage, 2^10 suite | 90% | 98.3% lines, 96.5% branches | `make coverage` |
+| Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 
 `doc/synthesis.rst` gives the bits, macros and cell area per unit, and
 `doc/timing.rst` and `doc/timing_fft.rst` the worst slack per unit. The
