@@ -197,12 +197,15 @@ def run(args):
         return row, outcome
 
     survivors = []
+    killed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, selected):
             print(f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}): {outcome}", flush=True)
             if outcome in ("line gone", "build error"):
                 print(f"mutant {row['id']}: leaves the table at the next draw ({outcome})")
-            elif outcome != "killed":
+            elif outcome == "killed":
+                killed += 1
+            else:
                 survivors.append(row["id"])
 
     waived = set()
@@ -211,7 +214,7 @@ def run(args):
         waived = {line.split()[0] for line in waiver_file.read_text().splitlines()
                   if line.strip() and not line.startswith("#")}
     unwaived = [mutant for mutant in survivors if mutant not in waived]
-    print(f"mutants: {len(selected) - len(survivors)} of {len(selected)} killed, unwaived survivors: {unwaived}")
+    print(f"mutants: {killed} of {len(selected)} killed, unwaived survivors: {unwaived}")
     return 1 if unwaived else 0
 
 
