@@ -21,21 +21,25 @@ run_one() {
 }
 export -f run_one
 
+# SUITE
 names=()
+timeouts=()
+commands=()
 while read -r name timeout_s command; do
   [[ -z "${name}" || "${name}" == \#* ]] && continue
   [[ -n "${only}" && " ${only} " != *" ${name} "* ]] && continue
   names+=("${name}")
-  printf '%s\0%s\0%s\0' "${name}" "${timeout_s}" "${command}"
-done <"${suite}" | xargs -0 -n 3 -P "${jobs}" bash -c 'run_one "$0" "$1" "$2"'
-
-# Names again, in suite order, for the report
-names=()
-while read -r name _; do
-  [[ -z "${name}" || "${name}" == \#* ]] && continue
-  [[ -n "${only}" && " ${only} " != *" ${name} "* ]] && continue
-  names+=("${name}")
+  timeouts+=("${timeout_s}")
+  commands+=("${command}")
 done <"${suite}"
+if [[ ${#names[@]} -eq 0 ]]; then
+  echo "FAIL: no test selected from ${suite}"
+  exit 1
+fi
+
+for index in "${!names[@]}"; do
+  printf '%s\0%s\0%s\0' "${names[index]}" "${timeouts[index]}" "${commands[index]}"
+done | xargs -0 -n 3 -P "${jobs}" bash -c 'run_one "$0" "$1" "$2"'
 
 passed=0
 known_failed=0
