@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test mutants formal model targets synth timing coverage clean
+.PHONY: ci lint elab test mutants formal model targets synth timing pnr coverage clean
 
 ci:
 	scripts/ci.sh
@@ -33,6 +33,12 @@ timing:
 	  syn/timing_unit.sh $$unit || exit 1; done
 	syn/timing_fft.sh kfs_twiddle 17
 	syn/timing_fft.sh kfs_fft 10
+
+# Layout pieces as unit:LOG2_POINTS, one flow run at a time
+PNR_PIECES ?= kfs_ctrl:10 kfs_ingress:10
+pnr:
+	status=0; for piece in $(PNR_PIECES); do \
+	  syn/pnr.sh $${piece%%:*} $${piece##*:} || status=1; done; exit $$status
 
 coverage:
 	scripts/coverage.sh
