@@ -1,6 +1,6 @@
 from . import sk_math
 
-DEFAULT_FFT_SHIFT = 0x0AAAA
+DEFAULT_FFT_SHIFT = 0x15554
 
 DEFAULTS = {
     'fft_shift': DEFAULT_FFT_SHIFT,

@@ -20,15 +20,20 @@ class Saturation:
         return clipped
 
 
+def round_half_even(value, bits):
+    """value / 2^bits rounded to the nearest integer, ties to the even one."""
+    return (value + (1 << (bits - 1)) - 1 + ((value >> bits) & 1)) >> bits
+
+
 def _round(state, stage, value, shift):
     if shift:
-        value = (value + 1) >> 1
+        value = round_half_even(value, 1)
     return state.sat(stage, value)
 
 
 def _cmul(state, stage, zr, zi, wr, wi):
-    re = (zr * wr - zi * wi + (1 << 14)) >> 15
-    im = (zr * wi + zi * wr + (1 << 14)) >> 15
+    re = round_half_even(zr * wr - zi * wi, 15)
+    im = round_half_even(zr * wi + zi * wr, 15)
     return state.sat(stage, re), state.sat(stage, im)
 
 
