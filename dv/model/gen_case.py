@@ -68,7 +68,14 @@ def main():
     write_records(os.path.join(args.outdir, 'expected_ring0.txt'), result.records[0])
     write_records(os.path.join(args.outdir, 'expected_ring1.txt'), result.records[1])
     with open(os.path.join(args.outdir, 'expected_stats.txt'), 'w') as f:
-        f.write(''.join('%s = %d\n' % item for item in result.stats.items()))
+        for name, value in result.stats.items():
+            if isinstance(value, tuple):
+                f.write('%s in %d %d\n' % (name, value[0], value[1]))
+            else:
+                f.write('%s = %d\n' % (name, value))
+    with open(os.path.join(args.outdir, 'expected_diode.txt'), 'w') as f:
+        f.write('until %d\n' % result.cycles)
+        f.write(''.join('%d %d %d %d\n' % item for item in result.diode))
     print('%s: %d cycles, ring 0 %d records, ring 1 %d records' % (
         args.name, result.cycles, len(result.records[0]), len(result.records[1])))
 

@@ -22,6 +22,9 @@ def _component(kind, spec, cycles, rng):
         out[window] = np.where(phase, spec['amplitude'], -spec['amplitude'])
     elif kind == 'constant':
         out[window] = spec['value']
+    elif kind == 'ramp':
+        byte = n[window].astype(np.int64) % 256
+        out[window] = np.where(byte >= 128, byte - 256, byte)
     elif kind == 'rfi':
         # pulsed strong tone, on for on_cycles out of every period_cycles
         cycle = np.arange(samples) // LANES
@@ -51,6 +54,9 @@ def build_stream(description, cycles, seed):
     for pol in 'xy':
         quantized = np.clip(np.round(signal[pol]), -128, 127).astype(np.int8)
         lanes[pol] = quantized.reshape(cycles, LANES)
+    for item in description.get('corruptions', []):
+        value = item['value'] - 256 if item['value'] >= 128 else item['value']
+        lanes[item['pol']][item['cycle'], item['lane']] = value
     valid = np.full(cycles, 3, dtype=np.uint8)
     for drop in description.get('valid_drops', []):
         bit = 2 if drop['pol'] == 'x' else 1

@@ -1,7 +1,7 @@
 import os
 import sys
 
-from . import adc, backend, control, datapath, dma, regs
+from . import adc, backend, control, datapath, dma, ingress, regs
 from .common import Sizes
 
 SCRIPTS = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
@@ -25,7 +25,9 @@ class Result:
 def resolve_adc(description, plan, sizes):
     """Moves scenario cycles behind the setup and places drops given by spectrum."""
     starts = [run['start'] for run in plan.runs]
-    out = {'components': [], 'valid_drops': []}
+    out = {'components': [], 'valid_drops': [], 'corruptions': []}
+    for item in description.get('corruptions', []):
+        out['corruptions'].append(dict(item, cycle=item['cycle'] + plan.offset))
     for item in description['components']:
         item = dict(item)
         if 'start_cycle' in item:
@@ -54,7 +56,7 @@ def default_coefficients(log2_points):
 def simulate(sizes, plan, pins):
     """Runs every run of the plan through the chain; returns the two record streams."""
     stats = {'spectra': 0, 'zero_filled_beats': 0, 'overrange_samples': 0,
-             'saturation_spectra': 0}
+             'saturation_spectra': 0, 'overflow_spectra': 0}
     sk = backend.SkIntegrator(sizes.channels)
     fb = backend.Filterbank(sizes.channels)
     streams = [[], []]
@@ -95,6 +97,55 @@ def simulate(sizes, plan, pins):
     return streams, stats
 
 
+def pattern_windows(plan, cycles):
+    windows = []
+    opened = None
+    for access, enable in sorted(plan.align_changes) + [(cycles, 0)]:
+        if enable and opened is None:
+            opened = access
+        elif not enable and opened is not None:
+            windows.append((opened, access))
+            opened = None
+    return windows
+
+
+def pattern_error_count(plan, pins, cycles):
+    x, y, valid = pins
+    beats = ingress.pattern_errors(x, y, valid, pattern_windows(plan, cycles))
+    after = -1
+    if plan.resets:
+        cycle, length = plan.resets[-1]
+        after = cycle + length
+    near = beats[(beats >= cycles - 8) & (beats <= cycles + 64)]
+    if len(near):
+        raise ValueError('pattern error at pin beat %d meets the counter reads' % near[0])
+    return int(((beats > after) & (beats < cycles)).sum())
+
+
+def diode_transitions(plan, sizes, cycles):
+    """Changes of the noise_diode pin: (cycle, level, run, spectrum)."""
+    frame = sizes.frame_cycles
+    out = []
+    for run in plan.runs:
+        count = run['spectra']
+        loads = [(spectrum, cfg) for spectrum, _, cfg in run['configs'] if spectrum < count]
+        on, _ = ingress.diode_states(count, loads)
+        # the pin shows the state of pin beat v-2 in cycle v
+        limit = cycles
+        if run.get('reset_cycle') is not None:
+            limit = min(limit, run['reset_cycle'] - 1)
+        level = False
+        for spectrum in range(count):
+            if bool(on[spectrum]) != level:
+                level = bool(on[spectrum])
+                out.append((run['start'] + spectrum * frame + 2, int(level), run['index'],
+                            spectrum))
+        if level and run.get('end_beat') is not None:
+            out.append((run['start'] + count * frame + 2, 0, run['index'], count))
+        out = [item for item in out if item[2] != run['index'] or item[0] < limit]
+    return out
+
+
 def run_case(case):
     sizes = Sizes(case['log2_points'])
     plan = control.plan(case, sizes)
@@ -129,7 +180,9 @@ def run_case(case):
                                                      for item in stream] + [0, cycles])
     quiet = max(b - a for a, b in zip(marks, marks[1:]))
     result.watchdog = max(200000, quiet + 100000)
-    result.stats = plan.expected_stats(stats, result.records, streams, error_at is not None)
+    stats['pattern_errors'] = pattern_error_count(plan, (x, y, valid), cycles)
+    result.stats = plan.expected_stats(plan, stats, result.records, error_at is not None)
+    result.diode = diode_transitions(plan, sizes, cycles)
     result.timeline = plan.timeline
     result.pps = plan.pps
     result.resets = [(cycle + plan.offset, length) for cycle, length in case['resets']]

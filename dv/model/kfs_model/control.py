@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import regs
+from . import pps, regs
 
 PPS_TOLERANCE = 2
 PPS_FIRST = 100
@@ -54,14 +54,47 @@ def setup_length(entries):
     return schedule(entries)[-1][0] + 1 if entries else 0
 
 
-def resolve(case, entries, sizes):
+def start_beats(scheduled, checker):
+    """Pin beat of sample 0 of every run, from the START and START_PPS writes."""
+    beats = []
+    waiting = None
+    for access, entry in scheduled:
+        if entry[1] != 'W':
+            continue
+        for kind, *_ in regs.decode(entry[2], entry[3]):
+            if kind == 'start':
+                beats.append(access + regs.START_LATENCY)
+            elif kind == 'start_pps':
+                waiting = checker.first_accepted(access + 1)
+                if waiting is not None:
+                    beats.append(waiting)
+            elif kind == 'stop' and waiting is not None and access < waiting:
+                beats.pop()
+                waiting = None
+    return beats
+
+
+def build_checker(scheduled, pins, resets, end):
+    settings = []
+    for access, entry in scheduled:
+        if entry[1] != 'W':
+            continue
+        for kind, *payload in regs.decode(entry[2], entry[3]):
+            if kind == 'pps_period':
+                settings.append((access, 'period', payload[0]))
+            elif kind == 'pps_tolerance':
+                settings.append((access, 'tolerance', payload[0]))
+    return pps.PpsChecker(pins, settings, resets, end)
+
+
+def resolve(case, entries, sizes, pins, resets, end):
     """Places at_spectrum entries from the start beats of the runs."""
     frame = sizes.frame_cycles
     extra = []
     for _ in range(4):
         merged = sorted(entries + extra, key=lambda e: e[0])
-        starts = [access + regs.START_LATENCY for access, e in schedule(merged)
-                  if e[1] == 'W' and regs.is_start(e[2], e[3])]
+        scheduled = schedule(merged)
+        starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end))
         new = []
         for item in case['timeline']:
             if item[0] != 'at_spectrum':
@@ -77,51 +110,10 @@ def resolve(case, entries, sizes):
     return sorted(entries + extra, key=lambda e: e[0])
 
 
-class TimeBase:
-    """PPS checker and time base of the control unit for a list of edges."""
-
-    def __init__(self, edges, period_writes, tolerance):
-        self.accepted = []   # (edge cycle, count)
-        self.lock_cycle = {}
-        writes = sorted(period_writes)
-        for index, (write, period) in enumerate(writes):
-            end = writes[index + 1][0] if index + 1 < len(writes) else None
-            count = 0
-            reference = None
-            locked = False
-            good = 0
-            for pin in edges:
-                edge = pin + 1
-                if edge <= write or (end is not None and edge > end):
-                    continue
-                if reference is not None and edge - reference > period + tolerance:
-                    if locked:
-                        raise ValueError('missing PPS edges are not modelled')
-                    reference = None
-                if reference is None:
-                    reference = edge
-                    good = 0
-                    continue
-                if period - tolerance <= edge - reference <= period + tolerance:
-                    good += 1
-                    reference = edge
-                    # the second consecutive good edge is the first accepted one
-                    if locked or good >= 2:
-                        locked = True
-                        count += 1
-                        self.accepted.append((edge, count, write))
-                elif not locked:
-                    reference = edge
-                    good = 0
-
-    def __call__(self, beat):
-        best = None
-        for edge, count, write in self.accepted:
-            if edge <= beat:
-                best = (edge, count)
-        if best is None:
-            raise ValueError('spectrum before the first accepted PPS edge at pin beat %d' % beat)
-        return best[1], (8 * (beat - best[0])) & 0xFFFFFFFF
+def pps_pins(case, offset, cycles, sizes):
+    if case['pps']:
+        return sorted(cycle + offset for cycle in case['pps'])
+    return list(range(PPS_FIRST, cycles, pps_period(sizes)))
 
 
 def plan(case, sizes):
@@ -134,65 +126,143 @@ def plan(case, sizes):
         # registers are back at their defaults and RAM contents are not relied on
         after = setup_entries(case, sizes)
         body += [(cycle + length + 16,) + tuple(e[1:]) for e in after]
-    entries = resolve(case, sorted(setup + body, key=lambda e: e[0]), sizes)
     cycles = case['cycles'] + offset
+    pins = pps_pins(case, offset, cycles, sizes)
+    # the checker runs past the end, so decisions just after it are seen too
+    horizon = cycles + 4 * pps_period(sizes)
+    entries = resolve(case, sorted(setup + body, key=lambda e: e[0]), sizes, pins, resets,
+                      horizon)
+    scheduled = schedule(entries)
+    checker = build_checker(scheduled, pins, resets, horizon)
 
     result = Plan()
     result.runs = []
     result.offset = offset
     result.events = []
     result.resets = resets
+    result.align_changes = []
     shadow = dict(regs.RESET_CFG)
     live = dict(regs.RESET_LIVE)
     tables = {'pfb': {}, 'fb': {}}
     table_index = {'pfb': 0, 'fb': 0}
-    commit_spectrum = 0
-    config_count = 0
-    pending = None
-    running = None
-    period_writes = []
-    tolerance = 0
+    state = {'commit_spectrum': 0, 'config_count': 0, 'pending': None, 'running': None,
+             'waiting': None}
 
     def close(run, last):
         run['spectra'] = last + 1
         result.runs.append(run)
 
+    def begin_run(access, beat):
+        state['config_count'] = (state['config_count'] + 1) & 0xFFFF
+        configs = [(0, state['config_count'], dict(shadow))]
+        pending = state['pending']
+        if pending is not None:
+            if pending['A'] == 0:
+                configs[0] = (0, state['config_count'], pending['cfg'])
+            else:
+                state['config_count'] = (state['config_count'] + 1) & 0xFFFF
+                configs.append((pending['A'], state['config_count'], pending['cfg']))
+            state['pending'] = None
+        state['running'] = {
+            'index': len(result.runs), 'start': beat, 'configs': configs,
+            'coefficients': _coefficients(tables['pfb'], sizes),
+            'fb_table': dict(tables['fb']),
+            'overrange_level': live['overrange_level'],
+            'after_reset': bool(result.resets) and any(cycle < access for cycle, _ in resets)}
+        result.events.append(('start', access, beat))
+
+    def all_runs():
+        runs = list(result.runs)
+        if state['running'] is not None and state['running'] not in runs:
+            runs.append(state['running'])
+        return runs
+
+    def active(run, cycle):
+        # RUN_ACTIVE from the start pulse until the cycle after the STOP access
+        if run['start'] > cycle or run.get('reset_cycle', cycle + 1) <= cycle:
+            return False
+        return run.get('stop_access') is None or run['stop_access'] >= cycle
+
+    def model_read(access, field):
+        """Expected value and mask of a PPS or STATUS read in access cycle access."""
+        if checker.events_near(access, 4):
+            raise ValueError('read of %s in cycle %d meets a PPS decision' % (field, access))
+        if field == 'pps_count':
+            return checker.count_at(access), 0xFFFFFFFF
+        if field == 'status':
+            waiting = state['waiting']
+            armed = waiting is not None and waiting['access'] < access < waiting['beat']
+            running = any(active(run, access) for run in all_runs())
+            value = int(running) | (int(armed) << 2) | (int(checker.locked_at(access)) << 9)
+            return value, 0x205
+        found = checker.last_accepted(access)
+        if found is None:
+            # nothing latched since reset
+            return 0, 0
+        edge, count = found
+        if field == 'latch_count':
+            return count, 0xFFFFFFFF
+        runs = [run for run in all_runs() if run['start'] <= edge
+                and run.get('reset_cycle', edge + 1) > edge]
+        valid = bool(runs) and (runs[-1]['start'] == edge or active(runs[-1], edge))
+        spectrum = position = 0
+        if valid:
+            k = edge - runs[-1]['start']
+            spectrum, position = k // frame, 8 * (k % frame)
+        # position of a latch without a run is not checked
+        if field == 'latch_lo':
+            return spectrum & 0xFFFFFFFF, 0xFFFFFFFF if valid else 0
+        if field == 'latch_hi':
+            return ((spectrum >> 32) & 0xFFFF) | (int(valid) << 31), \
+                0x8000FFFF if valid else 0x80000000
+        if field == 'latch_offset':
+            return position, 0xFFFFFFFF if valid else 0
+        raise ValueError(field)
+
     reset_queue = sorted(resets)
     timeline = []
-    for access, entry in schedule(entries):
-        timeline.append(entry)
+    for access, entry in scheduled:
+        waiting = state['waiting']
+        if waiting is not None and access >= waiting['beat']:
+            state['waiting'] = None
+            begin_run(waiting['access'], waiting['beat'])
         while reset_queue and reset_queue[0][0] < access:
             cycle, _ = reset_queue.pop(0)
+            running = state['running']
             if running is not None and running.get('end_beat') is None:
                 close(running, max(0, (cycle - running['start']) // frame - 1))
                 running['reset'] = True
-            running = None
+            if running is not None:
+                running['reset_cycle'] = cycle
+            state.update(running=None, waiting=None, pending=None, commit_spectrum=0,
+                         config_count=0)
             shadow = dict(regs.RESET_CFG)
             live = dict(regs.RESET_LIVE)
             table_index = {'pfb': 0, 'fb': 0}
-            commit_spectrum = 0
-            config_count = 0
-            pending = None
+            result.align_changes.append((cycle, 0))
             result.events.append(('reset', cycle))
+        if entry[1] == 'R' and isinstance(entry[3], tuple):
+            value, mask = model_read(access, entry[3][1])
+            entry = (entry[0], 'R', entry[2], value, mask & entry[4])
+        timeline.append(entry)
         if entry[1] != 'W':
             continue
+        running = state['running']
         if running is not None and running.get('end_beat') is not None \
                 and access > running['end_beat'] + 8 * frame:
-            running = None
+            state['running'] = running = None
         for kind, *payload in regs.decode(entry[2], entry[3]):
             if kind == 'shadow':
-                if pending is None:
+                if state['pending'] is None:
                     shadow[payload[0]] = payload[1]
             elif kind == 'live':
                 live[payload[0]] = payload[1]
+                if payload[0] == 'align_check_enable':
+                    result.align_changes.append((access, payload[1]))
             elif kind == 'histogram_start':
                 if running is not None:
                     running.setdefault('histograms', []).append(
                         (access, live['histogram_cycles']))
-            elif kind == 'pps_period':
-                period_writes.append((access, payload[0]))
-            elif kind == 'pps_tolerance':
-                tolerance = payload[0]
             elif kind == 'table_index':
                 table_index[payload[0]] = payload[1]
             elif kind == 'table_data':
@@ -201,67 +271,68 @@ def plan(case, sizes):
                     table_index[payload[0]] += 1
             elif kind == 'commit_spectrum':
                 half, value = payload
+                spectrum = state['commit_spectrum']
                 if half == 'lo':
-                    commit_spectrum = (commit_spectrum & ~0xFFFFFFFF) | value
+                    spectrum = (spectrum & ~0xFFFFFFFF) | value
                 else:
-                    commit_spectrum = (commit_spectrum & 0xFFFFFFFF) | (value << 32)
+                    spectrum = (spectrum & 0xFFFFFFFF) | (value << 32)
+                state['commit_spectrum'] = spectrum
             elif kind == 'start':
-                if running is not None:
+                if running is not None or state['waiting'] is not None:
                     result.events.append(('start refused', access))
                     continue
-                beat = access + regs.START_LATENCY
-                config_count = (config_count + 1) & 0xFFFF
-                configs = [(0, config_count, dict(shadow))]
-                if pending is not None:
-                    if pending['A'] == 0:
-                        configs[0] = (0, config_count, pending['cfg'])
-                    else:
-                        config_count = (config_count + 1) & 0xFFFF
-                        configs.append((pending['A'], config_count, pending['cfg']))
-                    pending = None
-                running = {'index': len(result.runs), 'start': beat, 'configs': configs,
-                           'coefficients': _coefficients(tables['pfb'], sizes),
-                           'fb_table': dict(tables['fb']),
-                           'overrange_level': live['overrange_level'],
-                           'after_reset': bool(result.resets) and any(
-                               cycle < access for cycle, _ in result.resets)}
-                result.events.append(('start', access, beat))
+                begin_run(access, access + regs.START_LATENCY)
+            elif kind == 'start_pps':
+                if running is not None or state['waiting'] is not None \
+                        or not checker.period_in(access):
+                    result.events.append(('start on PPS refused', access))
+                    continue
+                beat = checker.first_accepted(access + 1)
+                if beat is None or beat >= cycles:
+                    result.events.append(('start on PPS never taken', access))
+                    continue
+                state['waiting'] = {'access': access, 'beat': beat}
+                result.events.append(('start on PPS armed', access, beat))
             elif kind == 'stop':
+                if state['waiting'] is not None:
+                    result.events.append(('start on PPS cancelled', access))
+                    state['waiting'] = None
                 if running is None or running.get('end_beat') is not None:
                     continue
                 beat = access + regs.STOP_LATENCY
                 last = max(0, (beat - running['start']) // frame)
                 running['end_beat'] = running['start'] + (last + 1) * frame
+                running['stop_access'] = access
                 close(running, last)
                 # an untaken commit is cancelled, a taken one already sits in configs
-                pending = None
+                state['pending'] = None
                 result.events.append(('stop', access, last))
             elif kind == 'arm':
                 cfg = dict(shadow)
-                a = commit_spectrum
+                a = state['commit_spectrum']
                 if running is None or running.get('end_beat') is not None:
-                    pending = {'A': a, 'cfg': cfg}
+                    state['pending'] = {'A': a, 'cfg': cfg}
                     result.events.append(('arm', access, a, 'while stopped'))
                     continue
                 first_open = max(0, -(-(access - running['start']) // frame))
                 if a >= first_open:
-                    config_count = (config_count + 1) & 0xFFFF
-                    running['configs'].append((a, config_count, cfg))
+                    state['config_count'] = (state['config_count'] + 1) & 0xFFFF
+                    running['configs'].append((a, state['config_count'], cfg))
                     result.events.append(('arm', access, a, 'taken'))
                 else:
                     result.events.append(('arm', access, a, 'late'))
+    waiting = state['waiting']
+    if waiting is not None:
+        begin_run(waiting['access'], waiting['beat'])
+    running = state['running']
     if running is not None and running.get('end_beat') is None:
         last = (cycles - running['start']) // frame - 1
         close(running, max(last, 0))
 
-    if case['pps']:
-        pps = sorted(cycle + offset for cycle in case['pps'])
-    else:
-        pps = list(range(PPS_FIRST, cycles, pps_period(sizes)))
-    result.pps = pps
+    result.pps = pins
     result.timeline = timeline
     result.cycles = cycles
-    result.time_base = TimeBase(pps, period_writes, tolerance)
+    result.time_base = checker
     result.expected_stats = _stats
     return result
 
@@ -275,18 +346,37 @@ def _coefficients(table, sizes):
     return values
 
 
-def _stats(stats, records, streams, error_injected):
+def _stats(result, stats, records, error_injected):
+    """Expected statistics counters at the end of the case: a value, or (low, high)
+    where the fate of some records depends on bus timing."""
+    checker = result.time_base
+    after = -1
+    if result.resets:
+        cycle, length = result.resets[-1]
+        after = cycle + length + pps.RESET_RELEASE
+    # the counters are read from the last cycle of the case on
+    window = (result.cycles - 4, result.cycles + 64)
+    for event in checker.missing + checker.doubled:
+        if window[0] <= event <= window[1]:
+            raise ValueError('PPS decision in cycle %d meets the counter reads' % event)
     out = {'STAT_SPECTRA': stats['spectra'],
            'STAT_ZERO_FILLED': stats['zero_filled_beats'],
            'STAT_OVERRANGE': stats['overrange_samples'],
            'STAT_SATURATION': stats['saturation_spectra'],
            'STAT_FLAGGED': stats['flagged_channels'],
-           'STAT_PATTERN_ERRORS': 0,
-           'STAT_PPS_MISSING': 0,
-           'STAT_PPS_DOUBLED': 0,
+           'STAT_FFT_OVERFLOW': stats['overflow_spectra'],
+           'STAT_PATTERN_ERRORS': stats['pattern_errors'],
+           'STAT_PPS_MISSING': checker.count_events(checker.missing, after, result.cycles),
+           'STAT_PPS_DOUBLED': checker.count_events(checker.doubled, after, result.cycles),
            'STAT_AXI_ERRORS': 1 if error_injected else 0}
     for ring in (0, 1):
-        if all(r['flag'] == 'must' for r in records[ring]):
-            out['STAT_PUBLISHED%d' % ring] = len(records[ring])
-            out['STAT_DROPPED%d' % ring] = stats['dropped'][ring]
+        certain = sum(1 for r in records[ring] if r['flag'] == 'must')
+        uncertain = len(records[ring]) - certain
+        dropped = stats['dropped'][ring]
+        if uncertain:
+            out['STAT_PUBLISHED%d' % ring] = (certain, certain + uncertain)
+            out['STAT_DROPPED%d' % ring] = (dropped, dropped + uncertain)
+        else:
+            out['STAT_PUBLISHED%d' % ring] = certain
+            out['STAT_DROPPED%d' % ring] = dropped
     return out

@@ -103,6 +103,7 @@ def _finish(s, z_re, z_im, saturated, cfg_of, count_of, diode_on, transition, ze
     xr, xi, yr, yi = separate.separate(z_re, z_im)
     values, saturated_channels = stokes.stokes(xr, xi, yr, yi, cfg['stokes_shift'])
     stats['saturation_spectra'] += int(saturated_channels > 0)
+    stats['overflow_spectra'] += int(saturated.any())
     pps_count, sample_offset = time_base(first_beat + s * frame)
     tag = {'spectrum': s, 'pps_count': pps_count, 'sample_offset': sample_offset,
            'config_count': int(count_of[s]), 'diode_on': bool(diode_on[s])}

@@ -29,6 +29,13 @@ def error_time(streams, burst_index):
 
 def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped=None):
     """Turns one ring's record stream into expected records with must/may flags."""
+    if not host.get('rings_enabled', True):
+        # an inactive ring drops every record that begins
+        begun = [item for item in stream if item['start_cycle'] < cycles
+                 and (reset_at is None or item['start_cycle'] >= reset_at + 1000)]
+        if dropped is not None:
+            dropped[ring] += len(begun)
+        return []
     size_words = host['ring%d_size' % ring] // 16
     policy = host['tail_policy']
     hold = None

@@ -63,3 +63,23 @@ def diode_states(spectra, loads):
     for k in np.nonzero(on != previous)[0]:
         transition[k:k + 3 + settle_at[k]] = True
     return on, transition
+
+
+def pattern_errors(x, y, valid, windows):
+    """Pin beats that fail the alignment-pattern check. x, y: (beats, 8) signed pins,
+    valid: {x_valid, y_valid} per beat, windows: (first beat, end beat) with the check
+    enabled, each starting unlocked. Returns a sorted array of failing beats."""
+    failing = []
+    lane = np.arange(LANES, dtype=np.int64)
+    for first, end in windows:
+        for samples, bit in ((x, 2), (y, 1)):
+            beats = first + np.nonzero(valid[first:end] & bit)[0]
+            if len(beats) < 2:
+                continue
+            data = samples[beats].astype(np.int64) & 0xFF
+            expect = (data[:-1, :1] + 8 + lane[None, :]) & 0xFF
+            bad = (data[1:] != expect).any(axis=1)
+            failing.append(beats[1:][bad])
+    if not failing:
+        return np.zeros(0, dtype=np.int64)
+    return np.unique(np.concatenate(failing))

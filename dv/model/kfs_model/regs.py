@@ -154,6 +154,21 @@ def arm_writes(spectrum):
             (REGISTERS['CONTROL'], 1 << CONTROL_BITS['arm'])]
 
 
+def start_pps_writes():
+    return start_writes(on_pps=True)
+
+
+# fields the model fills in at the access cycle
+MODEL_READS = [('PPS_LATCH_SPECTRUM_LO', 'latch_lo'), ('PPS_LATCH_SPECTRUM_HI', 'latch_hi'),
+               ('PPS_LATCH_OFFSET', 'latch_offset'), ('PPS_LATCH_COUNT', 'latch_count'),
+               ('PPS_COUNT', 'pps_count'), ('STATUS', 'status')]
+
+
+def pps_reads(cycle):
+    return [(cycle, 'R', REGISTERS[name], ('model', field), 0xFFFFFFFF)
+            for name, field in MODEL_READS]
+
+
 def ring_writes(ring, base, size, enable=True):
     prefix = 'RING%d_' % ring
     return [(REGISTERS[prefix + 'BASE_LO'], base & 0xFFFFF000),
@@ -208,6 +223,8 @@ def entries_for(cycle, what, args, fields):
         return [(cycle, 'R', address(args[0])) + tuple(args[1:])]
     if what == 'stop':
         return [(cycle, 'W', a, d) for a, d in stop_writes()]
+    if what == 'pps_read':
+        return pps_reads(cycle)
     if what == 'arm':
         return [(cycle, 'W', a, d) for a, d in fields['packed'] + arm_writes(args[0])]
     if what == 'configure':

@@ -14,6 +14,7 @@ class Scenario:
         self.seed_value = 1
         self.components = []
         self.valid_drops = []
+        self.corruptions = []
         self.timeline = []
         self.pps_cycles = []
         self.host = {
@@ -65,6 +66,15 @@ class Scenario:
                                     start_cycle=start_cycle, on_cycles=on_cycles,
                                     period_cycles=period_cycles, pols=pols, **extra))
 
+    def ramp(self, start_cycle, length_cycles, pols='xy'):
+        """Alignment ramp of the ADC capture block: sample n of a lane is n mod 256."""
+        self.components.append(dict(kind='ramp', start_cycle=start_cycle,
+                                    length_cycles=length_cycles, pols=pols))
+
+    def corrupt(self, pol, cycle, lane, value):
+        """Forces one byte of one pin beat, after every component is summed."""
+        self.corruptions.append(dict(pol=pol, cycle=cycle, lane=lane, value=value))
+
     def drop_valid(self, pol, cycle, length=1):
         self.valid_drops.append(dict(pol=pol, cycle=cycle, length=length))
 
@@ -102,6 +112,14 @@ class Scenario:
         for addr, data in regs.start_writes():
             self.timeline.append((cycle, 'W', addr, data))
 
+    def start_on_pps(self, cycle):
+        for addr, data in regs.start_pps_writes():
+            self.timeline.append((cycle, 'W', addr, data))
+
+    def read_pps(self, cycle):
+        """Reads the PPS latch, PPS_COUNT and STATUS; the model fills in the values."""
+        self.timeline += regs.pps_reads(cycle)
+
     def stop(self, cycle):
         for addr, data in regs.stop_writes():
             self.timeline.append((cycle, 'W', addr, data))
@@ -114,7 +132,7 @@ class Scenario:
     def at_spectrum(self, spectrum, offset, kind, *args, **fields):
         """Timeline entry placed offset cycles after the pin beat of sample 0 of a
         spectrum of run fields['run'] (default the first run). kind is 'W', 'R',
-        'stop', 'arm' (args: spectrum A) or 'configure'."""
+        'stop', 'pps_read', 'arm' (args: spectrum A) or 'configure'."""
         if kind in ('arm', 'configure'):
             # shadow values are tracked in timeline order
             fields = dict(fields)
@@ -163,7 +181,8 @@ class Scenario:
         return {
             'log2_points': self.log2_points,
             'seed': self.seed_value,
-            'adc': {'components': self.components, 'valid_drops': self.valid_drops},
+            'adc': {'components': self.components, 'valid_drops': self.valid_drops,
+                    'corruptions': self.corruptions},
             'timeline': list(self.timeline),
             'pps': list(self.pps_cycles),
             'resets': list(self.resets),

@@ -138,8 +138,9 @@ def separation_matches_two_real_transforms():
     b = np.round(rng.standard_normal(points) * 8500).astype(np.int64)
     re, im, _ = fft.transform(a, b, size, config.DEFAULT_FFT_SHIFT)
     xr, xi, yr, yi = separate.separate(re, im)
-    fa = np.fft.fft(a)[:points // 2] / 2 ** 5
-    fb = np.fft.fft(b)[:points // 2] / 2 ** 5
+    shifts = bin(config.DEFAULT_FFT_SHIFT & (points - 1)).count('1')
+    fa = np.fft.fft(a)[:points // 2] / 2 ** shifts
+    fb = np.fft.fft(b)[:points // 2] / 2 ** shifts
     check(floatref.normalized_error_db(np.concatenate([xr, xi]), np.concatenate([fa.real, fa.imag])) < -60, 'X')
     check(floatref.normalized_error_db(np.concatenate([yr, yi]), np.concatenate([fb.real, fb.imag])) < -60, 'Y')
 
@@ -371,14 +372,66 @@ def filterbank_arithmetic():
 
 @test
 def pps_time_base():
-    from kfs_model import control
+    from kfs_model import pps
     period = 1000
     edges = list(range(100, 10000, period))
-    base = control.TimeBase(edges, [(5, period)], 2)
+    base = pps.PpsChecker(edges, [(5, 'period', period), (5, 'tolerance', 2)], [], 10000)
     # edge 101 is the reference, 1101 the first good edge, 2101 the second and accepted
-    check(base.accepted[0] == (2101, 1, 5), 'second good edge is the first accepted')
+    check(base.accepted[0] == (2101, 1), 'second good edge is the first accepted')
     count, offset = base(2101 + 2500)
     check((count, offset) == (3, 8 * 500), 'count and offset at a later beat')
+    check(not base.missing and not base.doubled, 'regular edges give no fault')
+
+
+@test
+def pps_missing_and_doubled():
+    from kfs_model import pps
+    period, tolerance = 1000, 3
+    # edges 3100 and 4100 are missing, 5600 is doubled and 6102 is late but good
+    edges = [100, 1100, 2100, 5099, 5600, 6102, 7103]
+    base = pps.PpsChecker(edges, [(5, 'period', period), (5, 'tolerance', tolerance)], [],
+                          8000)
+    check(base.missing == [3104, 4104], 'missing decisions %s' % base.missing)
+    check(base.doubled == [5601], 'doubled edges %s' % base.doubled)
+    check([e for e, _ in base.accepted] == [2101, 5100, 6103, 7104],
+          'accepted edges %s' % base.accepted)
+    # the flywheel second begins at the expected edge
+    check(base(3105) == (2, 8 * (3105 - 3101)), 'time after a missing edge %s' % (base(3105),))
+    check(base(5100) == (4, 0), 'time at the edge after two missing ones')
+    check(base.count_at(5601) == 4, 'a doubled edge leaves the count')
+    # an unlocked checker restarts its count on an early edge and after a timeout
+    settings = [(5, 'period', period), (5, 'tolerance', tolerance)]
+    base = pps.PpsChecker([100, 600, 1600, 2600], settings, [], 2700)
+    check(base.accepted == [(2601, 1)], 'early edge restarts the count %s' % base.accepted)
+    base = pps.PpsChecker([100, 1100, 3000, 4000, 5000], settings, [], 5100)
+    check(base.accepted == [(5001, 1)], 'timeout restarts the count %s' % base.accepted)
+    # a locked checker keeps its phase, so a shifted train reads as missing and doubled
+    base = pps.PpsChecker([100, 1100, 2100, 2600, 3600], settings, [], 3700)
+    check(base.missing == [3104] and base.doubled == [2601, 3601],
+          'phase jump %s %s' % (base.missing, base.doubled))
+    # a period write unlocks, so two good edges are needed again
+    base = pps.PpsChecker(list(range(100, 9000, period)),
+                          [(5, 'period', period), (5, 'tolerance', 2), (4000, 'period', period)],
+                          [], 9000)
+    check([e for e, _ in base.accepted] == [2101, 3101, 6101, 7101, 8101],
+          'unlock on a period write %s' % base.accepted)
+
+
+@test
+def pattern_check():
+    from kfs_model import ingress
+    beats = 40
+    n = np.arange(beats * 8).reshape(beats, 8) % 256
+    x = np.where(n >= 128, n - 256, n)
+    y = x.copy()
+    valid = np.full(beats, 3, dtype=np.uint8)
+    x[10, 3] += 1
+    y[20, 0] += 1
+    valid[30] = 1
+    failing = ingress.pattern_errors(x, y, valid, [(0, beats)])
+    # the ramp went on through X's invalid beat 30, so beat 31 is 16 ahead
+    check(list(failing) == [10, 20, 21, 31], 'failing beats %s' % list(failing))
+    check(len(ingress.pattern_errors(x, y, valid, [(11, 19)])) == 0, 'window without errors')
 
 
 @test

@@ -1,0 +1,149 @@
+import bisect
+
+# the internal reset is released two edges after rst_n rises
+RESET_RELEASE = 2
+
+
+class PpsChecker:
+    """PPS checker and time base of the control unit over a whole case.
+
+    pins: cycles in which the PPS pin rises. settings: (access cycle, 'period' or
+    'tolerance', value) for every write of PPS_PERIOD and PPS_TOLERANCE. resets:
+    (cycle, length) of every scenario reset. Decisions are made up to cycle end."""
+
+    def __init__(self, pins, settings, resets, end):
+        self.accepted = []      # (edge cycle, new count)
+        self.missing = []       # decision cycles
+        self.doubled = []       # edge cycles
+        self.points = [(0, 0, None)]   # (first cycle, count, offset origin or None)
+        self.lock_changes = [(0, False)]
+        self.period_at = [(0, 0)]
+        self.resets = [(cycle, cycle + length + RESET_RELEASE) for cycle, length in resets]
+
+        events = [(pin + 1, 2, 'edge', None) for pin in pins]
+        events += [(access + 1, 1, kind, value) for access, kind, value in settings]
+        events += [(cycle, 0, 'reset', length) for cycle, length in resets]
+        events.sort(key=lambda e: (e[0], e[1]))
+
+        self._period = 0
+        self._tolerance = 0
+        self._locked = False
+        self._reference = None
+        self._good = 0
+        self._count = 0
+        blocked_until = 0
+        for cycle, _, kind, value in events:
+            self._flywheel(cycle)
+            if kind == 'reset':
+                self._period = self._tolerance = 0
+                self._unlock(cycle)
+                self._count = 0
+                self.points.append((cycle, 0, None))
+                self.period_at.append((cycle, 0))
+                blocked_until = cycle + value + RESET_RELEASE
+            elif kind == 'period':
+                self._period = value
+                self.period_at.append((cycle, value))
+                self._unlock(cycle)
+            elif kind == 'tolerance':
+                self._tolerance = value
+            elif cycle > blocked_until:
+                self._edge(cycle)
+        self._flywheel(end)
+
+    # CHECKER
+    def _unlock(self, cycle):
+        if self._locked:
+            self.lock_changes.append((cycle, False))
+        self._locked = False
+        self._reference = None
+        self._good = 0
+
+    def _accept(self, cycle):
+        self._reference = cycle
+        self._count += 1
+        self.accepted.append((cycle, self._count))
+        self.points.append((cycle, self._count, cycle))
+
+    def _flywheel(self, cycle):
+        """Missing decisions of a locked checker in cycles before cycle."""
+        period, tolerance = self._period, self._tolerance
+        while self._locked and period and self._reference + period + tolerance < cycle:
+            decision = self._reference + period + tolerance
+            self.missing.append(decision)
+            self._reference += period
+            self._count += 1
+            # the new second began at the expected edge
+            self.points.append((decision + 1, self._count, self._reference))
+
+    def _edge(self, cycle):
+        period, tolerance = self._period, self._tolerance
+        if not period:
+            return
+        if self._locked:
+            if cycle - self._reference >= period - tolerance:
+                self._accept(cycle)
+            else:
+                self.doubled.append(cycle)
+            return
+        if self._reference is not None and cycle - self._reference > period + tolerance:
+            self._reference = None
+        if self._reference is None:
+            self._reference = cycle
+            self._good = 0
+        elif period - tolerance <= cycle - self._reference <= period + tolerance:
+            self._good += 1
+            self._reference = cycle
+            # the second consecutive good edge is the first accepted one
+            if self._good >= 2:
+                self._locked = True
+                self.lock_changes.append((cycle, True))
+                self._accept(cycle)
+        else:
+            self._reference = cycle
+            self._good = 0
+
+    # QUERIES
+    @staticmethod
+    def _last(items, cycle):
+        keys = [item[0] for item in items]
+        index = bisect.bisect_right(keys, cycle) - 1
+        return items[index]
+
+    def __call__(self, beat):
+        """PPS count and sample offset of pin beat beat."""
+        _, count, origin = self._last(self.points, beat)
+        if origin is None:
+            raise ValueError('spectrum before the first accepted PPS edge at pin beat %d' % beat)
+        return count, (8 * (beat - origin)) & 0xFFFFFFFF
+
+    def count_at(self, cycle):
+        return self._last(self.points, cycle)[1]
+
+    def locked_at(self, cycle):
+        return self._last(self.lock_changes, cycle)[1]
+
+    def period_in(self, cycle):
+        return self._last(self.period_at, cycle)[1]
+
+    def last_accepted(self, before):
+        """Last accepted edge in a cycle before the given one, or None."""
+        found = None
+        for edge, count in self.accepted:
+            if edge < before:
+                found = (edge, count)
+        return found
+
+    def first_accepted(self, earliest):
+        for edge, count in self.accepted:
+            if edge >= earliest:
+                return edge
+        return None
+
+    def events_near(self, cycle, margin):
+        cycles = [e for e, _ in self.accepted] + self.missing + self.doubled
+        cycles += [c for c, _ in self.lock_changes[1:]]
+        return any(abs(c - cycle) <= margin for c in cycles)
+
+    def count_events(self, events, after, before):
+        return sum(1 for c in events if after < c < before)
