@@ -909,4 +909,365 @@ package kfs_tb_pkg;
     endtask
   endclass
 
+  // NOISE-DIODE PIN CHECK
+  // Every change of the pin is matched, in order, against the model's list.
+  typedef struct {
+    longint cycle;
+    bit     level;
+    int     run;
+    longint spectrum;
+  } kfs_diode_change_t;
+
+  class kfs_diode_checker;
+    kfs_diode_change_t expected[$];
+    longint last_cycle = 0;
+    int unsigned next = 0;
+    logic last = 1'b0;
+    longint seen = 0;
+    longint mismatches = 0;
+
+    function bit load(string path);
+      int fd;
+      string line;
+      string words[$];
+      longint number[4];
+      kfs_diode_change_t change;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        split_words(line, words);
+        if (words.size() == 0) continue;
+        if (words.size() == 2 && words[0] == "until" && parse_number(words[1], last_cycle)) continue;
+        if (words.size() != 4 || !parse_number(words[0], number[0])
+            || !parse_number(words[1], number[1]) || !parse_number(words[2], number[2])
+            || !parse_number(words[3], number[3])) begin
+          tb_error($sformatf("%s: bad line: %s", path, trim(line)));
+          continue;
+        end
+        change.cycle    = number[0];
+        change.level    = number[1] != 0;
+        change.run      = int'(number[2]);
+        change.spectrum = number[3];
+        expected.push_back(change);
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    function void fail(string message);
+      mismatches++;
+      tb_error({"noise_diode: ", message});
+    endfunction
+
+    // One call per cycle at the sample point
+    function void sample(longint cycle, logic pin, logic rst_n, logic rst_sync_n);
+      if (rst_n !== 1'b1 || rst_sync_n !== 1'b1) begin
+        if (rst_n !== 1'b1 && pin !== 1'b0)
+          fail($sformatf("%b in cycle %0d while rst_n is low", pin, cycle));
+        last = 1'b0;
+        return;
+      end
+      if (cycle < 0 || cycle >= last_cycle) return;
+      if (pin !== 1'b0 && pin !== 1'b1) begin
+        fail($sformatf("unknown value %b in cycle %0d", pin, cycle));
+        return;
+      end
+      if (pin === last) return;
+      seen++;
+      last = pin;
+      if (next >= expected.size()) begin
+        fail($sformatf("changed to %0b in cycle %0d, no change expected", pin, cycle));
+        return;
+      end
+      if (expected[next].cycle != cycle || expected[next].level != pin)
+        fail($sformatf(
+             "changed to %0b in cycle %0d, expected %0b in cycle %0d (run %0d spectrum %0d)",
+             pin,
+             cycle,
+             expected[next].level,
+             expected[next].cycle,
+             expected[next].run,
+             expected[next].spectrum
+             ));
+      next++;
+    endfunction
+
+    function void final_check();
+      int unsigned missed = 0;
+      for (int unsigned i = next; i < expected.size(); i++)
+      if (expected[i].cycle < last_cycle) begin
+        missed++;
+        fail($sformatf("change to %0b in cycle %0d (run %0d spectrum %0d) never seen",
+                       expected[i].level, expected[i].cycle, expected[i].run,
+                       expected[i].spectrum));
+      end
+      $display("noise_diode: %0d changes expected, %0d seen, %0d mismatches", expected.size(),
+               seen, mismatches);
+    endfunction
+  endclass
+
+  // INTERRUPT PIN CHECK
+  // Predicts IRQ_STATUS from the events and the APB accesses, with its own PPS
+  // checker on the pin and the coalescing rule on the publication events. A
+  // ring request is only known to land within a few cycles, and the commit and
+  // late-arm bits are not predicted, so while such a bit is enabled the pin is
+  // only checked where the known bits force it high.
+  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned IRQ_RING0 = 0;
+  localparam int unsigned IRQ_COMMIT_DONE = 2;
+  localparam int unsigned IRQ_LATE_ARM = 3;
+  localparam int unsigned IRQ_PPS_MISSING = 4;
+  localparam int unsigned IRQ_PPS_DOUBLED = 5;
+  localparam int unsigned IRQ_PPS_ACCEPTED = 6;
+  localparam int unsigned IRQ_AXI_ERROR = 7;
+  localparam int unsigned IRQ_RECORD_DROPPED = 8;
+  localparam int unsigned IRQ_FFT_OVERFLOW = 9;
+  localparam int REQUEST_LATE = 3;  // last cycle after the nominal ring request
+
+  typedef struct packed {
+    logic             access;  // APB access cycle
+    logic             write;
+    logic [15:0]      address;
+    logic [31:0]      data;
+    logic             error;
+    logic [RINGS-1:0] published;
+    logic             axi_error;
+    logic [RINGS-1:0] dropped;
+    logic             fft_overflow;
+    logic             pps;
+  } kfs_irq_inputs_t;
+
+  class kfs_irq_checker;
+    logic [IRQ_BITS-1:0] status;
+    logic [IRQ_BITS-1:0] unknown;
+    logic [IRQ_BITS-1:0] enable;
+
+    // Ring coalescing
+    longint irq_count[RINGS];
+    longint irq_timeout[RINGS];
+    longint count[RINGS];
+    longint first[RINGS];
+    longint window_start[RINGS];
+    longint window_end[RINGS];
+    bit cleared_in_window[RINGS];
+
+    // PPS checker
+    longint period;
+    longint tolerance;
+    bit locked;
+    bit have_reference;
+    longint reference;
+    int good;
+    logic pps_1;
+    logic pps_2;
+
+    longint requests[RINGS];
+    longint rises = 0;
+    longint checked = 0;
+    longint mismatches = 0;
+    longint pps_accepted = 0;
+    longint pps_missing = 0;
+    longint pps_doubled = 0;
+    logic irq_last = 1'b0;
+
+    function new();
+      reset();
+      for (int r = 0; r < RINGS; r++) requests[r] = 0;
+    endfunction
+
+    function void reset();
+      status = '0;
+      unknown = '0;
+      enable = '0;
+      for (int r = 0; r < RINGS; r++) begin
+        irq_count[r] = 1;
+        irq_timeout[r] = 0;
+        count[r] = 0;
+        window_start[r] = -1;
+        window_end[r] = -1;
+        cleared_in_window[r] = 0;
+      end
+      period = 0;
+      tolerance = 0;
+      locked = 0;
+      have_reference = 0;
+      good = 0;
+      pps_1 = 1'b0;
+      pps_2 = 1'b0;
+    endfunction
+
+    // Events of cycle now from the PPS pin, one call per cycle
+    function logic [2:0] pps_events(longint now, logic pin);
+      logic [2:0] events = '0;  // missing, doubled, accepted
+      bit rising = pps_1 === 1'b1 && pps_2 !== 1'b1;
+      pps_2 = pps_1;
+      pps_1 = pin;
+      if (period == 0) return events;
+      if (locked) begin
+        if (rising) begin
+          if (now - reference >= period - tolerance) begin
+            events[0] = 1;
+            reference = now;
+          end else begin
+            events[1] = 1;
+          end
+        end else if (now == reference + period + tolerance) begin
+          events[2] = 1;
+          reference += period;
+        end
+        return events;
+      end
+      if (have_reference && now - reference > period + tolerance) have_reference = 0;
+      if (!rising) return events;
+      if (!have_reference) begin
+        have_reference = 1;
+        reference = now;
+        good = 0;
+      end else if (now - reference >= period - tolerance && now - reference <= period + tolerance)
+      begin
+        good++;
+        reference = now;
+        if (good >= 2) begin
+          locked = 1;
+          events[0] = 1;
+        end
+      end else begin
+        reference = now;
+        good = 0;
+      end
+      return events;
+    endfunction
+
+    function void open_window(int r, longint now);
+      requests[r]++;
+      count[r] = 0;
+      if (now + 1 <= window_end[r]) begin
+        window_end[r] = now + REQUEST_LATE;
+      end else begin
+        window_start[r] = now + 1;
+        window_end[r] = now + REQUEST_LATE;
+        cleared_in_window[r] = 0;
+      end
+    endfunction
+
+    // Status and enable of cycle now+1 from the inputs of cycle now
+    function void step(longint now, kfs_irq_inputs_t in);
+      logic [IRQ_BITS-1:0] events = '0;
+      logic [2:0] pps;
+      pps = pps_events(now, in.pps);
+      events[IRQ_PPS_ACCEPTED] = pps[0];
+      events[IRQ_PPS_DOUBLED] = pps[1];
+      events[IRQ_PPS_MISSING] = pps[2];
+      events[IRQ_AXI_ERROR] = in.axi_error === 1'b1;
+      events[IRQ_RECORD_DROPPED] = |in.dropped;
+      events[IRQ_FFT_OVERFLOW] = in.fft_overflow === 1'b1;
+      if (pps[0]) pps_accepted++;
+      if (pps[1]) pps_doubled++;
+      if (pps[2]) pps_missing++;
+
+      // Coalescing
+      for (int r = 0; r < RINGS; r++) begin
+        if (in.published[r] === 1'b1) begin
+          if (count[r] == 0) first[r] = now;
+          count[r]++;
+        end
+        if (count[r] > 0 && (count[r] >= (irq_count[r] > 0 ? irq_count[r] : 1)
+                             || (irq_timeout[r] != 0 && now - first[r] >= irq_timeout[r])))
+          open_window(r, now);
+        if (now + 1 > window_end[r] && window_end[r] >= 0) begin
+          // the request has landed, unless a clear met it
+          if (window_end[r] == now) begin
+            status[IRQ_RING0+r]  = !cleared_in_window[r];
+            unknown[IRQ_RING0+r] = cleared_in_window[r];
+          end
+        end
+      end
+
+      // APB accesses
+      if (in.access && in.write && !in.error) begin
+        case (in.address)
+          16'h0020: begin
+            for (int b = 0; b < IRQ_BITS; b++)
+            if (in.data[b]) begin
+              status[b] = 1'b0;
+              if (b < RINGS && now + 1 >= window_start[b] && now + 1 <= window_end[b]) begin
+                cleared_in_window[b] = 1;
+                unknown[b] = 1;
+              end else if (b != IRQ_COMMIT_DONE && b != IRQ_LATE_ARM) begin
+                unknown[b] = 0;
+              end
+            end
+          end
+          16'h0024: enable = in.data[IRQ_BITS-1:0];
+          16'h0318: irq_count[0] = longint'(in.data[15:0]);
+          16'h031C: irq_timeout[0] = longint'(in.data);
+          16'h0358: irq_count[1] = longint'(in.data[15:0]);
+          16'h035C: irq_timeout[1] = longint'(in.data);
+          16'h0500: begin
+            period = longint'(in.data);
+            locked = 0;
+            have_reference = 0;
+            good = 0;
+          end
+          16'h0504: tolerance = longint'(in.data[15:0]);
+          default: ;
+        endcase
+      end
+      // an event wins over a clear in the same cycle
+      status |= events;
+      unknown[IRQ_COMMIT_DONE] = 1'b1;
+      unknown[IRQ_LATE_ARM] = 1'b1;
+    endfunction
+
+    function void fail(string message);
+      mismatches++;
+      tb_error({"irq: ", message});
+    endfunction
+
+    // Pin in cycle now against the prediction made in cycle now-1
+    function void check(longint now, logic pin);
+      logic [IRQ_BITS-1:0] open = '0;
+      logic [IRQ_BITS-1:0] known_high;
+      logic [IRQ_BITS-1:0] doubtful;
+      if (pin === 1'b1 && irq_last !== 1'b1) rises++;
+      irq_last = pin;
+      for (int r = 0; r < RINGS; r++)
+      if (now >= window_start[r] && now <= window_end[r]) open[IRQ_RING0+r] = 1'b1;
+      known_high = status & ~unknown & ~open & enable;
+      doubtful = (unknown | open) & enable;
+      if (pin !== 1'b0 && pin !== 1'b1) begin
+        fail($sformatf("unknown value %b in cycle %0d", pin, now));
+        return;
+      end
+      if (known_high != 0) begin
+        checked++;
+        if (pin !== 1'b1)
+          fail($sformatf(
+               "low in cycle %0d, status bits 0x%03h are set and enabled (enable 0x%03h)",
+               now,
+               known_high,
+               enable
+               ));
+      end else if (doubtful == 0) begin
+        checked++;
+        if (pin !== 1'b0)
+          fail($sformatf(
+               "high in cycle %0d, no enabled status bit is set (status 0x%03h, enable 0x%03h)",
+               now,
+               status,
+               enable
+               ));
+      end
+    endfunction
+
+    function void final_check();
+      $display("irq: %0d rises, %0d cycles checked, %0d mismatches, ring requests %0d and %0d",
+               rises, checked, mismatches, requests[0], requests[1]);
+      $display("irq: PPS accepted %0d, missing %0d, doubled %0d", pps_accepted, pps_missing,
+               pps_doubled);
+    endfunction
+  endclass
+
 endpackage

@@ -416,6 +416,40 @@ module kfs_tb_top
     end
   end
 
+  // PIN CHECKS
+  // The noise-diode pin is compared with the model at every change, and the
+  // interrupt pin with the status and coalescing rules in every cycle.
+  kfs_diode_checker diode_check;
+  kfs_irq_checker   irq_check;
+  kfs_irq_inputs_t  irq_inputs;
+  bit               pin_checks_on = 0;
+
+  always @(posedge sample) begin
+    if (pin_checks_on) begin
+      diode_check.sample(pins_if.cycle, pins_if.noise_diode, pins_if.rst_n, pins_if.rst_sync_n);
+      if (pins_if.rst_n !== 1'b1 || pins_if.rst_sync_n !== 1'b1) begin
+        if (pins_if.rst_n !== 1'b1 && pins_if.irq !== 1'b0)
+          irq_check.fail($sformatf("%b in cycle %0d while rst_n is low", pins_if.irq,
+                                   pins_if.cycle));
+        irq_check.reset();
+      end else begin
+        irq_check.check(pins_if.cycle, pins_if.irq);
+        irq_inputs.access = apb_if.psel === 1'b1 && apb_if.penable === 1'b1
+            && apb_if.pready === 1'b1;
+        irq_inputs.write = apb_if.pwrite === 1'b1;
+        irq_inputs.address = apb_if.paddr;
+        irq_inputs.data = apb_if.pwdata;
+        irq_inputs.error = apb_if.pslverr === 1'b1;
+        irq_inputs.published = dut.dma_ctrl_published_event;
+        irq_inputs.axi_error = dut.dma_ctrl_axi_error_event;
+        irq_inputs.dropped = dut.dma_ctrl_dropped_event;
+        irq_inputs.fft_overflow = |dut.fft_ctrl_overflow;
+        irq_inputs.pps = pins_if.pps;
+        irq_check.step(pins_if.cycle, irq_inputs);
+      end
+    end
+  end
+
   // UNIT BOUNDARY MONITORS
   // Target measurements read the chain through the top's own wires.
   int stokes_fd = 0;
@@ -448,6 +482,8 @@ module kfs_tb_top
   end
 
   // STATISTICS
+  // A line is "name = value", or "name in low high" where the model leaves the
+  // fate of some records to bus timing.
   task automatic check_stats();
     int fd;
     string text;
@@ -455,7 +491,8 @@ module kfs_tb_top
     string path = {case_dir, "/expected_stats.txt"};
     logic [APB_ADDR_W-1:0] address;
     logic [APB_DATA_W-1:0] value;
-    longint expected;
+    longint low;
+    longint high;
     bit slverr;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -467,7 +504,10 @@ module kfs_tb_top
     ) > 0) begin
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() != 3 || words[1] != "=" || !parse_number(words[2], expected)) begin
+      if (words.size() == 3 && words[1] == "=" && parse_number(words[2], low)) begin
+        high = low;
+      end else if (!(words.size() == 4 && words[1] == "in" && parse_number(words[2], low)
+                     && parse_number(words[3], high))) begin
         tb_error({path, ": bad line: ", trim(text)});
         continue;
       end
@@ -477,9 +517,11 @@ module kfs_tb_top
       end
       apb.read(address, value, slverr);
       if (slverr) tb_error($sformatf("counter %s at 0x%04h answered PSLVERR", words[0], address));
-      if (longint'(value) != (expected & 64'hFFFF_FFFF))
-        tb_error($sformatf("counter %s: expected %0d seen %0d", words[0], expected, value));
-      else $display("counter %s = %0d", words[0], value);
+      if (longint'(value) < (low & 64'hFFFF_FFFF) || longint'(value) > (high & 64'hFFFF_FFFF))
+        tb_error($sformatf("counter %s: expected %0d to %0d seen %0d", words[0], low, high, value
+                 ));
+      else if (low == high) $display("counter %s = %0d", words[0], value);
+      else $display("counter %s = %0d (%0d to %0d)", words[0], value, low, high);
     end
     $fclose(fd);
   endtask
@@ -504,6 +546,8 @@ module kfs_tb_top
   task automatic finish_test();
     run_over = 1;
     scoreboard.final_check();
+    if (test_name != "reset_probe") diode_check.final_check();
+    irq_check.final_check();
     $display("AXI: %0d bursts, %0d beats, %0d responses, peak %0d outstanding, %0d errors sent",
              axi.burst_count, axi.beat_count, axi.response_count, axi.outstanding_peak,
              axi.error_count_sent);
@@ -586,6 +630,10 @@ module kfs_tb_top
     value = config_file.get_int("axi_error_burst", -1);
     if (value >= 0) axi.error_bursts.push_back(value);
     scoreboard = new();
+    diode_check = new();
+    irq_check = new();
+    if (!diode_check.load({case_dir, "/expected_diode.txt"}))
+      tb_error({"cannot open ", case_dir, "/expected_diode.txt"});
     host = new(apb, axi, scoreboard);
     host.verbose = $test$plusargs("verbose");
     for (int r = 0; r < RINGS; r++) begin
@@ -642,6 +690,7 @@ module kfs_tb_top
     cycle_origin = raw_cycle;
 
     // Scenario cycle 0
+    pin_checks_on = 1;
     fork
       play_adc();
       play_pps();

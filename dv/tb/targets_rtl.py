@@ -38,7 +38,8 @@ def write_case(outdir, build, seed):
     timeline = [entry for entry in plan.timeline
                 if not (entry[1] == 'W' and entry[2] in ring_controls)]
     gen_case.write_apb(os.path.join(outdir, 'apb.txt'), timeline)
-    for name in ('pps.txt', 'expected_ring0.txt', 'expected_ring1.txt', 'expected_stats.txt'):
+    for name in ('pps.txt', 'expected_ring0.txt', 'expected_ring1.txt', 'expected_stats.txt',
+                 'expected_diode.txt'):
         open(os.path.join(outdir, name), 'w').close()
     with open(os.path.join(outdir, 'tb.cfg'), 'w') as f:
         f.write('log2_points=%d\ncycles=%d\nseed=%d\n' % (case['log2_points'], plan.cycles, seed))

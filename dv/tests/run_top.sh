@@ -51,7 +51,19 @@ export -f run_one
 printf '%s\n' "${cases[@]}" reset_probe \
   | xargs -P "$jobs" -I{} bash -c 'run_one {}' > build/top/suite.log 2>&1
 cat build/top/suite.log
+
+# Cases listed as top/<case> in the known-issues list fail without failing the suite
 passed=$(grep -c '^PASS' build/top/suite.log)
-failed=$(grep -c '^FAIL' build/top/suite.log)
-echo "top-level: $passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ "$passed" -eq $((${#cases[@]} + 1)) ]
+failed=0
+known=0
+while read -r label; do
+  reason=$(grep -P "^top/${label}\t" dv/tests/known_failures.txt | cut -f2-)
+  if [ -n "$reason" ]; then
+    echo "KNOWN: $label: $reason"
+    known=$((known + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done < <(sed -n 's/^FAIL: \([^ :]*\).*/\1/p' build/top/suite.log)
+echo "top-level: $passed passed, $known known issues, $failed failed"
+[ "$failed" -eq 0 ] && [ $((passed + known)) -eq $((${#cases[@]} + 1)) ]

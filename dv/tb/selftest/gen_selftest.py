@@ -103,6 +103,8 @@ def main():
                     f.write(''.join('%032X\n' % line for line in record))
                     index += 1
 
+    with open(os.path.join(outdir, 'expected_diode.txt'), 'w') as f:
+        f.write('until 0\n')
     with open(os.path.join(outdir, 'expected_stats.txt'), 'w') as f:
         if variant == 'plain':
             f.write('spectra = %d\n' % valid_total)

@@ -99,6 +99,16 @@ module kfs_top
   assign separate_stokes_x     = '0;
   assign separate_stokes_y     = '0;
 
+  // Event wires the interrupt check reads, quiet because the stand-in never interrupts
+  logic [RINGS-1:0] dma_ctrl_published_event;
+  logic             dma_ctrl_axi_error_event;
+  logic [RINGS-1:0] dma_ctrl_dropped_event;
+  logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
+  assign dma_ctrl_published_event = '0;
+  assign dma_ctrl_axi_error_event = 1'b0;
+  assign dma_ctrl_dropped_event   = '0;
+  assign fft_ctrl_overflow        = '0;
+
   // REGISTER FILE
   logic   [31:0] registers        [logic   [APB_ADDR_W-1:0]];
   logic   [31:0] head             [RINGS];
