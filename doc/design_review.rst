@@ -57,8 +57,10 @@ First review
      - PPS arrives retimed to the sample clock and is registered once, with
        input delays in the SDC.
      - Control unit test of the start cycle after a PPS edge
-       (``ctrl_unit``). The PPS input delay is in the SDC of
-       ``make synth``.
+       (``ctrl_unit``). Top-level cases ``pps_start_early``,
+       ``pps_start_late`` and ``pps_start_missing``, where the noise-diode
+       pin and the PPS latch fix the start cycle. The PPS input delay is in
+       the SDC of ``make synth``.
    * - A stop left records open, a pending commit that never completed and
        stale RAM contents dumped at the next start.
      - serious
@@ -97,7 +99,8 @@ First review
        was unchecked.
      - minor
      - Start only on an edge the checker accepts, after two good edges.
-     - Control unit test (``ctrl_unit``).
+     - Control unit test (``ctrl_unit``). Top-level cases ``pps_doubled``
+       and ``pps_start_missing``.
    * - Saturating to -2^17 lets a later negation wrap.
      - minor
      - Saturate to ±(2^17-1).

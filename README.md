@@ -108,12 +108,13 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 
 ## Known issues
 
-- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10), against
-  80 dB. The leak is the FFT's rounding noise. No shift schedule with safe
-  headroom reaches 80 dB on the model (best -77.5 dB). Round half to even in
-  the FFT stages with the schedule 17'h15554 reaches -80.1 dB on the model,
-  and one guard bit reaches -82.2 dB but costs SRAM beyond the limit. Neither
-  is in the RTL yet.
+- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10) in the
+  RTL, against 80 dB. The leak is the FFT's rounding noise. The reference
+  model rounds half to even at every FFT rounding point with the default
+  schedule 17'h15554 and reaches 80.1 dB (`make model`). The RTL still rounds
+  half up with 17'h0AAAA, so every top-level case whose results pass through
+  the FFT fails against the model until it follows, and these cases are listed
+  in `dv/tests/known_failures.txt`.
 - `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
   words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
   the flow refuses. `kfs_sk` failed for the same reason, and its pipeline copy
@@ -131,11 +132,8 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
   and at 2^14 in the DMA unit test, not at 2^17.
 - The DMA proofs are bounded (depth 28 with free sources, depth 44 in a narrow
   environment), and record atomicity is proved only in the narrow one.
-- Ten cover points are reached only in unit tests, not at the top level
+- Seven cover points are reached only in unit tests, not at the top level
   (`dv/coverage/known_missed.txt` lists them with their reasons).
-- The reference model does not cover start on PPS, missing or doubled PPS or
-  the alignment-pattern check, which the control and ingress unit tests cover.
-  The testbench does not compare the noise-diode pin.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
 - The reorder buffer maps to 4,096 small two-port stand-in macros, which will
