@@ -1064,6 +1064,7 @@ package kfs_tb_pkg;
     logic pps_2;
 
     longint requests[RINGS];
+    longint request_latency[REQUEST_LATE+1];  // pin rises by cycles after the nominal request
     longint rises = 0;
     longint checked = 0;
     longint mismatches = 0;
@@ -1075,6 +1076,7 @@ package kfs_tb_pkg;
     function new();
       reset();
       for (int r = 0; r < RINGS; r++) requests[r] = 0;
+      foreach (request_latency[i]) request_latency[i] = 0;
     endfunction
 
     function void reset();
@@ -1231,12 +1233,19 @@ package kfs_tb_pkg;
       logic [IRQ_BITS-1:0] open = '0;
       logic [IRQ_BITS-1:0] known_high;
       logic [IRQ_BITS-1:0] doubtful;
-      if (pin === 1'b1 && irq_last !== 1'b1) rises++;
-      irq_last = pin;
       for (int r = 0; r < RINGS; r++)
       if (now >= window_start[r] && now <= window_end[r]) open[IRQ_RING0+r] = 1'b1;
       known_high = status & ~unknown & ~open & enable;
       doubtful = (unknown | open) & enable;
+      if (pin === 1'b1 && irq_last !== 1'b1) begin
+        rises++;
+        for (int r = 0; r < RINGS; r++)
+        if (open[IRQ_RING0+r] && enable[IRQ_RING0+r] && known_high == 0) begin
+          request_latency[now-window_start[r]+1]++;
+          break;
+        end
+      end
+      irq_last = pin;
       if (pin !== 1'b0 && pin !== 1'b1) begin
         fail($sformatf("unknown value %b in cycle %0d", pin, now));
         return;
@@ -1267,6 +1276,8 @@ package kfs_tb_pkg;
                rises, checked, mismatches, requests[0], requests[1]);
       $display("irq: PPS accepted %0d, missing %0d, doubled %0d", pps_accepted, pps_missing,
                pps_doubled);
+      $display("irq: rises on a ring request 1, 2 and 3 cycles after it: %0d, %0d, %0d",
+               request_latency[1], request_latency[2], request_latency[3]);
     endfunction
   endclass
 
