@@ -457,6 +457,42 @@ def control_start_stop_and_late_arm():
 
 
 @test
+def control_start_on_pps():
+    from kfs_model import chain, control, regs, scenario
+    from kfs_model.common import Sizes
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.disable_rings()
+    p.write(0, 'PPS_PERIOD', 3000)
+    p.write(0, 'PPS_TOLERANCE', 4)
+    # the fourth edge is missing and a doubled one comes before the fifth
+    for k in (0, 1, 2, 3, 5):
+        p.pps(1000 + 3000 * k)
+    p.pps(15000)
+    p.configure(100, diode_enable=1, diode_period=4, diode_on=1)
+    p.start_on_pps(11000)
+    p.read_pps(16500)
+    p.at_spectrum(20, 5, 'stop')
+    p.run(22000)
+    case = p.build()
+    sizes = Sizes(10)
+    plan = control.plan(case, sizes)
+    offset = plan.offset
+    start = plan.runs[0]['start']
+    check(start == offset + 16001, 'start on the edge after the flywheel: %d' % (start - offset))
+    reads = {e[2]: e[3] for e in plan.timeline if e[1] == 'R'}
+    check(reads[regs.REGISTERS['PPS_LATCH_SPECTRUM_HI']] == 1 << 31, 'latch valid at spectrum 0')
+    check(reads[regs.REGISTERS['PPS_LATCH_COUNT']] == 4, 'count after one missing edge')
+    check(reads[regs.REGISTERS['STATUS']] == 0x201, 'running and locked')
+    check(plan.time_base.missing[0] == offset + 13005, 'missing decision')
+    check(plan.time_base.doubled == [offset + 15001], 'doubled edge')
+    changes = chain.diode_transitions(plan, sizes, plan.cycles)
+    check(changes[:2] == [(start + 2, 1, 0, 0), (start + 130, 0, 0, 1)],
+          'diode pin changes %s' % changes[:2])
+    check(changes[-1] == (start + 21 * 128 + 2, 0, 0, 21), 'pin falls after the last spectrum')
+
+
+@test
 def case_files_round_trip():
     import subprocess
     import tempfile
