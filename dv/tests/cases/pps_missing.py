@@ -6,8 +6,9 @@ def scenario(p):
     period = 3000
     p.write(0, 'PPS_PERIOD', period)
     p.write(0, 'PPS_TOLERANCE', 4)
-    # three edges missing while running, then the PPS is back on its old phase
-    edges = [1000 + k * period for k in range(12) if k not in (4, 5, 6)]
+    # edges move within the tolerance, and seconds of P+T and P-T cycles both
+    # pass; three edges are missing while running, then the PPS is back in phase
+    edges = [1000, 4002, 6998, 10002, 22006, 25002, 28000, 31003, 34000]
     for cycle in edges:
         p.pps(cycle)
     p.configure(100, integ_length=64, sk_m=16)
