@@ -93,10 +93,11 @@ initial state on fixed seeds.
 | Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.0 dB | `make targets` |
 | Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.029 dB | `make targets` |
 | X-only white noise, Y against X at the separation output | 80 dB down | 74.5 dB | `make targets` |
+| X-only white noise, Y against X (model, FFT rounding half to even) | 80 dB down | 80.1 dB | `make model` |
 | X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
-| Top-level runs passing (19 scenarios matched record for record with the model, and the reset probe), 2^10 | all | 20 of 20 | `make test` |
+| Top-level runs passing (27 scenarios matched record for record, pin by pin and counter by counter with the model, and the reset probe), 2^10 | all | 7 of 28, 21 known issues | `make test` |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,819,072 bits | `make synth` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.3% lines, 96.5% branches | `make coverage` |
