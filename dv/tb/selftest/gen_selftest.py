@@ -104,7 +104,7 @@ def main():
                     index += 1
 
     with open(os.path.join(outdir, 'expected_diode.txt'), 'w') as f:
-        f.write('until 0\n')
+        f.write('until %d\n' % cycles)
     with open(os.path.join(outdir, 'expected_stats.txt'), 'w') as f:
         if variant == 'plain':
             f.write('spectra = %d\n' % valid_total)

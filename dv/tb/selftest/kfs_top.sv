@@ -366,7 +366,7 @@ module kfs_top
   assign m_axi_arprot  = '0;
   assign m_axi_arqos   = '0;
   assign m_axi_rready  = 1'b1;
-  assign noise_diode   = 1'b0;
-  assign irq           = 1'b0;
+  assign noise_diode   = fault == "diode" && cycle > 5000 && cycle < 5004;
+  assign irq           = fault == "irq" && cycle > 5000 && cycle < 5004;
 
 endmodule

@@ -41,6 +41,8 @@ expect FAIL skipped_record plain +dummy_fault=skip
 expect FAIL bad_read bad_read
 expect FAIL pready_in_reset plain +test=reset_probe +probe_cycle=9000 +dummy_fault=early_ready
 expect FAIL ready_low_everything plain +dummy_fault=hang +watchdog=3000
+expect FAIL diode_pulse plain +dummy_fault=diode
+expect FAIL irq_pulse plain +dummy_fault=irq
 
 echo "selftest: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
