@@ -54,23 +54,46 @@ def setup_length(entries):
     return schedule(entries)[-1][0] + 1 if entries else 0
 
 
-def start_beats(scheduled, checker):
+def pps_start_edge(checker, access, previous_end, sizes):
+    """Edge that starts a run for a START_PPS access: the first accepted edge from
+    access+1 on that finds the chain idle in its cycle and the one before.
+    previous_end is the pin beat after the last spectrum of the previous run."""
+    from .chain import sk_latency
+    edge = checker.first_accepted(access + 1)
+    while edge is not None and previous_end is not None \
+            and edge - 1 < previous_end + 8 * sizes.frame_cycles:
+        # the last frame has not reached the SK unit yet, so the chain is busy
+        if edge - 1 >= previous_end + sk_latency(sizes):
+            raise ValueError('accepted PPS edge in cycle %d may find the chain busy' % edge)
+        edge = checker.first_accepted(edge + 1)
+    return edge
+
+
+def start_beats(scheduled, checker, sizes):
     """Pin beat of sample 0 of every run, from the START and START_PPS writes."""
+    frame = sizes.frame_cycles
     beats = []
     waiting = None
+    end = None
     for access, entry in scheduled:
         if entry[1] != 'W':
             continue
         for kind, *_ in regs.decode(entry[2], entry[3]):
             if kind == 'start':
                 beats.append(access + regs.START_LATENCY)
+                end = None
             elif kind == 'start_pps':
-                waiting = checker.first_accepted(access + 1)
+                waiting = pps_start_edge(checker, access, end, sizes)
                 if waiting is not None:
                     beats.append(waiting)
-            elif kind == 'stop' and waiting is not None and access < waiting:
-                beats.pop()
-                waiting = None
+                    end = None
+            elif kind == 'stop':
+                if waiting is not None and access < waiting:
+                    beats.pop()
+                    waiting = None
+                elif beats and end is None:
+                    last = (access + regs.STOP_LATENCY - beats[-1]) // frame
+                    end = beats[-1] + (last + 1) * frame
     return beats
 
 
@@ -94,7 +117,7 @@ def resolve(case, entries, sizes, pins, resets, end):
     for _ in range(4):
         merged = sorted(entries + extra, key=lambda e: e[0])
         scheduled = schedule(merged)
-        starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end))
+        starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end), sizes)
         new = []
         for item in case['timeline']:
             if item[0] != 'at_spectrum':
@@ -283,11 +306,13 @@ def plan(case, sizes):
                     continue
                 begin_run(access, access + regs.START_LATENCY)
             elif kind == 'start_pps':
-                if running is not None or state['waiting'] is not None \
-                        or not checker.period_in(access):
+                # stopped means no run active, so a run may still drain
+                if (running is not None and running.get('end_beat') is None) \
+                        or state['waiting'] is not None or not checker.period_in(access):
                     result.events.append(('start on PPS refused', access))
                     continue
-                beat = checker.first_accepted(access + 1)
+                previous = running['end_beat'] if running is not None else None
+                beat = pps_start_edge(checker, access, previous, sizes)
                 if beat is None or beat >= cycles:
                     result.events.append(('start on PPS never taken', access))
                     continue
