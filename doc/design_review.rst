@@ -59,9 +59,8 @@ First review
      - Control unit test of the start cycle after a PPS edge
        (``ctrl_unit``). Top-level cases ``pps_start_early``,
        ``pps_start_late``, ``pps_start_missing`` and ``pps_start_busy``,
-       where the noise-diode
-       pin and the PPS latch fix the start cycle. The PPS input delay is in
-       the SDC of ``make synth``.
+       where the noise-diode pin and the PPS latch fix the start cycle. The
+       PPS input delay is in the SDC of ``make synth``.
    * - A stop left records open, a pending commit that never completed and
        stale RAM contents dumped at the next start.
      - serious
