@@ -2,7 +2,7 @@ def scenario(p):
     p.size(10)
     p.seed(128)
     p.disable_rings()
-    # the ramp plays while the chain is stopped, noise and a tone once it runs
+    # the ramp plays while the chain is stopped, and noise once it runs
     p.ramp(0, 3000)
     p.noise(rms=20, start_cycle=3000)
     p.live(200, align_check_enable=1)
