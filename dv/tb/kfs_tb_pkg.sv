@@ -1178,12 +1178,10 @@ package kfs_tb_pkg;
         if (count[r] > 0 && (count[r] >= (irq_count[r] > 0 ? irq_count[r] : 1)
                              || (irq_timeout[r] != 0 && now - first[r] >= irq_timeout[r])))
           open_window(r, now);
-        if (now + 1 > window_end[r] && window_end[r] >= 0) begin
-          // the request has landed, unless a clear met it
-          if (window_end[r] == now) begin
-            status[IRQ_RING0+r]  = !cleared_in_window[r];
-            unknown[IRQ_RING0+r] = cleared_in_window[r];
-          end
+        // the request has landed, unless a clear met it
+        if (window_end[r] == now) begin
+          status[IRQ_RING0+r]  = !cleared_in_window[r];
+          unknown[IRQ_RING0+r] = cleared_in_window[r];
         end
       end
 
