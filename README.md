@@ -97,7 +97,7 @@ initial state on fixed seeds.
 | X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
-| Top-level runs passing (27 scenarios matched record for record, pin by pin and counter by counter with the model, and the reset probe), 2^10 | all | 7 of 28, 21 known issues | `make test` |
+| Top-level runs passing (28 scenarios matched record for record, pin by pin and counter by counter with the model, and the reset probe), 2^10 | all | 8 of 29, 21 known issues | `make test` |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,819,072 bits | `make synth` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.3% lines, 96.5% branches | `make coverage` |
