@@ -138,8 +138,9 @@ def separation_matches_two_real_transforms():
     b = np.round(rng.standard_normal(points) * 8500).astype(np.int64)
     re, im, _ = fft.transform(a, b, size, config.DEFAULT_FFT_SHIFT)
     xr, xi, yr, yi = separate.separate(re, im)
-    fa = np.fft.fft(a)[:points // 2] / 2 ** 5
-    fb = np.fft.fft(b)[:points // 2] / 2 ** 5
+    shifts = bin(config.DEFAULT_FFT_SHIFT & (points - 1)).count('1')
+    fa = np.fft.fft(a)[:points // 2] / 2 ** shifts
+    fb = np.fft.fft(b)[:points // 2] / 2 ** shifts
     check(floatref.normalized_error_db(np.concatenate([xr, xi]), np.concatenate([fa.real, fa.imag])) < -60, 'X')
     check(floatref.normalized_error_db(np.concatenate([yr, yi]), np.concatenate([fb.real, fb.imag])) < -60, 'Y')
 
@@ -371,14 +372,66 @@ def filterbank_arithmetic():
 
 @test
 def pps_time_base():
-    from kfs_model import control
+    from kfs_model import pps
     period = 1000
     edges = list(range(100, 10000, period))
-    base = control.TimeBase(edges, [(5, period)], 2)
+    base = pps.PpsChecker(edges, [(5, 'period', period), (5, 'tolerance', 2)], [], 10000)
     # edge 101 is the reference, 1101 the first good edge, 2101 the second and accepted
-    check(base.accepted[0] == (2101, 1, 5), 'second good edge is the first accepted')
+    check(base.accepted[0] == (2101, 1), 'second good edge is the first accepted')
     count, offset = base(2101 + 2500)
     check((count, offset) == (3, 8 * 500), 'count and offset at a later beat')
+    check(not base.missing and not base.doubled, 'regular edges give no fault')
+
+
+@test
+def pps_missing_and_doubled():
+    from kfs_model import pps
+    period, tolerance = 1000, 3
+    # edges 3100 and 4100 are missing, 5600 is doubled and 6102 is late but good
+    edges = [100, 1100, 2100, 5099, 5600, 6102, 7103]
+    base = pps.PpsChecker(edges, [(5, 'period', period), (5, 'tolerance', tolerance)], [],
+                          8000)
+    check(base.missing == [3104, 4104], 'missing decisions %s' % base.missing)
+    check(base.doubled == [5601], 'doubled edges %s' % base.doubled)
+    check([e for e, _ in base.accepted] == [2101, 5100, 6103, 7104],
+          'accepted edges %s' % base.accepted)
+    # the flywheel second begins at the expected edge
+    check(base(3105) == (2, 8 * (3105 - 3101)), 'time after a missing edge %s' % (base(3105),))
+    check(base(5100) == (4, 0), 'time at the edge after two missing ones')
+    check(base.count_at(5601) == 4, 'a doubled edge leaves the count')
+    # an unlocked checker restarts its count on an early edge and after a timeout
+    settings = [(5, 'period', period), (5, 'tolerance', tolerance)]
+    base = pps.PpsChecker([100, 600, 1600, 2600], settings, [], 2700)
+    check(base.accepted == [(2601, 1)], 'early edge restarts the count %s' % base.accepted)
+    base = pps.PpsChecker([100, 1100, 3000, 4000, 5000], settings, [], 5100)
+    check(base.accepted == [(5001, 1)], 'timeout restarts the count %s' % base.accepted)
+    # a locked checker keeps its phase, so a shifted train reads as missing and doubled
+    base = pps.PpsChecker([100, 1100, 2100, 2600, 3600], settings, [], 3700)
+    check(base.missing == [3104] and base.doubled == [2601, 3601],
+          'phase jump %s %s' % (base.missing, base.doubled))
+    # a period write unlocks, so two good edges are needed again
+    base = pps.PpsChecker(list(range(100, 9000, period)),
+                          [(5, 'period', period), (5, 'tolerance', 2), (4000, 'period', period)],
+                          [], 9000)
+    check([e for e, _ in base.accepted] == [2101, 3101, 6101, 7101, 8101],
+          'unlock on a period write %s' % base.accepted)
+
+
+@test
+def pattern_check():
+    from kfs_model import ingress
+    beats = 40
+    n = np.arange(beats * 8).reshape(beats, 8) % 256
+    x = np.where(n >= 128, n - 256, n)
+    y = x.copy()
+    valid = np.full(beats, 3, dtype=np.uint8)
+    x[10, 3] += 1
+    y[20, 0] += 1
+    valid[30] = 1
+    failing = ingress.pattern_errors(x, y, valid, [(0, beats)])
+    # the ramp went on through X's invalid beat 30, so beat 31 is 16 ahead
+    check(list(failing) == [10, 20, 21, 31], 'failing beats %s' % list(failing))
+    check(len(ingress.pattern_errors(x, y, valid, [(11, 19)])) == 0, 'window without errors')
 
 
 @test
@@ -401,6 +454,42 @@ def control_start_stop_and_late_arm():
     check([c[0] for c in run['configs']] == [0, 40], 'commit at spectrum 40')
     start = [e for e in plan.events if e[0] == 'start'][0]
     check(start[2] == start[1] + regs.START_LATENCY, 'sample 0 is the pin beat after the access')
+
+
+@test
+def control_start_on_pps():
+    from kfs_model import chain, control, regs, scenario
+    from kfs_model.common import Sizes
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.disable_rings()
+    p.write(0, 'PPS_PERIOD', 3000)
+    p.write(0, 'PPS_TOLERANCE', 4)
+    # the fourth edge is missing and a doubled one comes before the fifth
+    for k in (0, 1, 2, 3, 5):
+        p.pps(1000 + 3000 * k)
+    p.pps(15000)
+    p.configure(100, diode_enable=1, diode_period=4, diode_on=1)
+    p.start_on_pps(11000)
+    p.read_pps(16500)
+    p.at_spectrum(20, 5, 'stop')
+    p.run(22000)
+    case = p.build()
+    sizes = Sizes(10)
+    plan = control.plan(case, sizes)
+    offset = plan.offset
+    start = plan.runs[0]['start']
+    check(start == offset + 16001, 'start on the edge after the flywheel: %d' % (start - offset))
+    reads = {e[2]: e[3] for e in plan.timeline if e[1] == 'R'}
+    check(reads[regs.REGISTERS['PPS_LATCH_SPECTRUM_HI']] == 1 << 31, 'latch valid at spectrum 0')
+    check(reads[regs.REGISTERS['PPS_LATCH_COUNT']] == 4, 'count after one missing edge')
+    check(reads[regs.REGISTERS['STATUS']] == 0x201, 'running and locked')
+    check(plan.time_base.missing[0] == offset + 13005, 'missing decision')
+    check(plan.time_base.doubled == [offset + 15001], 'doubled edge')
+    changes = chain.diode_transitions(plan, sizes, plan.cycles)
+    check(changes[:2] == [(start + 2, 1, 0, 0), (start + 130, 0, 0, 1)],
+          'diode pin changes %s' % changes[:2])
+    check(changes[-1] == (start + 21 * 128 + 2, 0, 0, 21), 'pin falls after the last spectrum')
 
 
 @test

@@ -93,10 +93,11 @@ initial state on fixed seeds.
 | Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.0 dB | `make targets` |
 | Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.029 dB | `make targets` |
 | X-only white noise, Y against X at the separation output | 80 dB down | 74.5 dB | `make targets` |
+| X-only white noise, Y against X (model, FFT rounding half to even) | 80 dB down | 80.1 dB | `make model` |
 | X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
-| Top-level runs passing (19 scenarios matched record for record with the model, and the reset probe), 2^10 | all | 20 of 20 | `make test` |
+| Top-level runs passing (28 scenarios matched record for record, pin by pin and counter by counter with the model, and the reset probe), 2^10 | all | 8 of 29, 21 known issues | `make test` |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,819,072 bits | `make synth` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.3% lines, 96.5% branches | `make coverage` |
@@ -108,12 +109,13 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 
 ## Known issues
 
-- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10), against
-  80 dB. The leak is the FFT's rounding noise. No shift schedule with safe
-  headroom reaches 80 dB on the model (best -77.5 dB). Round half to even in
-  the FFT stages with the schedule 17'h15554 reaches -80.1 dB on the model,
-  and one guard bit reaches -82.2 dB but costs SRAM beyond the limit. Neither
-  is in the RTL yet.
+- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10) in the
+  RTL, against 80 dB. The leak is the FFT's rounding noise. The reference
+  model rounds half to even at every FFT rounding point with the default
+  schedule 17'h15554 and reaches 80.1 dB (`make model`). The RTL still rounds
+  half up with 17'h0AAAA, so every top-level case whose results pass through
+  the FFT fails against the model until it follows, and these cases are listed
+  in `dv/tests/known_failures.txt`.
 - `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
   words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
   the flow refuses. `kfs_sk` failed for the same reason, and its pipeline copy
@@ -131,11 +133,8 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
   and at 2^14 in the DMA unit test, not at 2^17.
 - The DMA proofs are bounded (depth 28 with free sources, depth 44 in a narrow
   environment), and record atomicity is proved only in the narrow one.
-- Ten cover points are reached only in unit tests, not at the top level
+- Seven cover points are reached only in unit tests, not at the top level
   (`dv/coverage/known_missed.txt` lists them with their reasons).
-- The reference model does not cover start on PPS, missing or doubled PPS or
-  the alignment-pattern check, which the control and ingress unit tests cover.
-  The testbench does not compare the noise-diode pin.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
 - The reorder buffer maps to 4,096 small two-port stand-in macros, which will
