@@ -159,9 +159,10 @@ Overrange
 
 Every beat that leaves, except zero-filled beats, is checked. A sample is
 overrange when its magnitude (128 for -128) is at or above
-``live.overrange_level``. ``ingress_ctrl_overrange_event`` carries the number
-of overrange samples of the beat over both polarizations (0 to 16), one cycle
-after the beat leaves.
+``live.overrange_level``. For pin beat u, which leaves in cycle u+8,
+``ingress_ctrl_overrange_event`` carries the number of overrange samples of
+the beat over both polarizations (0 to 16) in cycle u+9. The level is the one
+in force in cycle u+8.
 
 Alignment-pattern check
 -----------------------
@@ -179,8 +180,9 @@ not, and each polarization is checked on its own beats with valid high.
   matched or not, and the check locks again at once after a slip.
 - Clearing ``align_check_enable`` unlocks both polarizations.
 
-``ingress_ctrl_pattern_error_event`` is asserted for one cycle, the cycle after
-the pin beat is registered, when either polarization fails. Control counts
+``ingress_ctrl_pattern_error_event`` is asserted for one cycle, cycle u+2 for
+pin beat u, when either polarization fails. The enable is the one in force in
+cycle u+1. Control counts
 these events, and the count is of beats, not of samples. A single bad byte 0
 costs two errors, one on its own beat and one on the next.
 
@@ -233,15 +235,20 @@ taken commit). Otherwise the diode is off. The state is the tag's
 ``diode_on``.
 
 The ``noise_diode`` pin follows the state of the spectrum of pin beat v-2 in
-cycle v. It switches two cycles after the pin beat that carries sample 0 of a
-spectrum. It is low when no run holds pin beat v-2.
+cycle v, and it is low when no run holds pin beat v-2. With the start pulse
+in cycle t, spectrum s begins with pin beat t + s*N/8, so the pin shows the
+state of spectrum s in cycles t + s*N/8 + 2 to t + (s+1)*N/8 + 1. A switch
+at spectrum k moves the pin in cycle t + k*N/8 + 2, two cycles after the pin
+beat that carries sample 0 of spectrum k. A run that ends after S spectra
+leaves the pin low from cycle t + S*N/8 + 2.
 
 The state before spectrum 0 of a run counts as off. A switch happens at
 spectrum k when the state of k differs from the state of k-1. Spectra k to
 k + 2 + ``diode_settle`` are transition spectra. The first three are the
 spectra whose PFB window spans the switch, and the rest give the receiver
 time to settle. A new switch inside a transition run starts the count again
-from its own spectrum.
+from its own spectrum. Transition spectra never carry over from one run into
+the next, because each run counts the state before its spectrum 0 as off.
 
 Reset
 -----
@@ -275,7 +282,8 @@ alignment pattern                           ramp with a bad lane, a bad byte 0, 
                                             beats and a disable in between
 histogram                                   runs of equal samples, zero-filled beats, all 512
                                             bins read back, refusals
-noise diode                                 three period settings, settle 0 to 2
+noise diode                                 three period settings, settle 0 to 2, a run
+                                            stopped inside a transition
 reset in mid-run                            reset while a program counts, a read and a start
                                             in the first cycles after it
 ==========================================  ================================================

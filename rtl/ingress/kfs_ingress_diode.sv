@@ -72,10 +72,12 @@ module kfs_ingress_diode
   assign state_now  = enable_now && (period_now != '0) && (phase_now < on_count_now);
   assign switch_now = state_now != (first ? 1'b0 : state_q);
 
+  // Transition spectra left from the previous run are dropped at spectrum 0,
+  // because each run counts the state before its spectrum 0 as off.
   always_comb begin
     if (switch_now) begin
       remaining_now = REMAINING_W'(WINDOW_SPECTRA) + REMAINING_W'(settle_now);
-    end else if (remaining_q != '0) begin
+    end else if (remaining_q != '0 && !first) begin
       remaining_now = remaining_q - 1'b1;
     end else begin
       remaining_now = '0;

@@ -177,6 +177,8 @@ def model(stim, log2_points):
             previous = False if begin else state
             if new_state != previous:
                 remaining = 3 + copy["diode_settle"]
+            elif begin:
+                remaining = 0
             elif remaining > 0:
                 remaining -= 1
             state = new_state
