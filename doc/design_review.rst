@@ -200,3 +200,24 @@ Later findings
      - The DMA note states that BREADY rises in the cycle after the internal
        reset releases, so no response can be taken by logic still in reset.
      - Top-level AXI slave check on every case (``top_level``).
+   * - STAT_FFT_OVERFLOW added one per cycle with any stage overflow pulse, so
+       one clipped spectrum counted once per clipping cycle, and clips of two
+       spectra in flight in one cycle counted once together.
+     - minor
+     - The counter takes ``status.fft_overflow`` on the FFT's output frame_end
+       beat, once per spectrum, in the frame's own order.
+     - Control unit test of the counter against stage pulses (``ctrl_unit``).
+   * - A table unit that never answers holds PREADY low for good and hangs
+       the APB bus.
+     - minor
+     - Control drops a request that has waited 64 cycles and ends the access
+       with PSLVERR in cycle a+65.
+     - Formal job ``ctrl`` (``access_bounded``), its SVA twin, and control
+       unit tests of a silent, a last-cycle and a late unit while stopped,
+       running and just after reset (``ctrl_unit``).
+   * - A STOP write in the cycle of the accepted edge that a START_PPS waits
+       for cleared the run state but still sent the start pulse, so the
+       ingress ran one spectrum while STATUS showed a stopped block.
+     - minor
+     - The STOP write blocks the start pulse in that cycle.
+     - Control unit test of a STOP in the edge cycle (``ctrl_unit``).

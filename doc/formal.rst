@@ -15,14 +15,14 @@ Jobs
 Job and task        Engine     Kind             Depth       Result
 ==================  =========  ===============  ==========  ==================
 ctrl ``prove``      abc pdr    unbounded proof  none        PASS
-ctrl ``cover``      smtbmc     reachability     24 cycles   PASS, 8 of 8
+ctrl ``cover``      smtbmc     reachability     72 cycles   PASS, 8 of 8
                     (yices)                                 reached
 dma ``bmc``         abc bmc3   bounded          28 cycles   PASS
 dma ``narrow``      abc bmc3   bounded          44 cycles   PASS
 dma ``reach``       abc bmc3   expected fail    44 cycles   FAIL, as expected
 ==================  =========  ===============  ==========  ==================
 
-The control job takes about 30 seconds. The whole run took 14 minutes on the
+The control job takes about two minutes. The whole run took 14 minutes on the
 shared machine, almost all of it in the DMA's ``narrow`` task. The DMA note
 gives that job's environment and properties.
 
@@ -45,8 +45,8 @@ interrupt. Every other input is free, with these assumptions:
   followed by an access cycle, address, direction, data and strobes are held
   from the setup cycle until PREADY, and PENABLE is low in the cycle after an
   access completes.
-* A unit answers only a request with its own table id, and answers at the
-  latest in the fourth cycle that the request is valid.
+* A unit answers only a request with its own table id. It may answer late or
+  never.
 
 The chain inputs (``ingress_ctrl_running``, ``ingress_ctrl_spectrum``,
 ``ingress_ctrl_commit_taken``, both config counts and ``chain_busy``) and the
@@ -73,8 +73,12 @@ release_holds_pready           PREADY is low in the first cycle after the      a
 register_access_no_wait        every access other than a table data access     a_register_access_no_wait
                                completes in its first access cycle, except
                                in the first cycle after reset
-access_bounded                 every access has at most 6 wait states          a_table_request_follows,
-                                                                               a_answer_completes
+access_bounded                 every access has at most 65 wait states,        a_table_access_bounded,
+                               counted from the first cycle after the          a_table_request_follows,
+                               internal reset is released                      a_answer_completes,
+                                                                               a_timeout_fails
+timeout_matches_design         the bound of the harness is the control         none
+                               unit's ``TABLE_TIMEOUT``
 misaligned_refused             an access with PADDR[1:0] not zero gets         a_misaligned_refused
                                PSLVERR
 bank_matches_shadow            while a commit is pending, ``cfg`` equals the   a_bank_matches_shadow
@@ -119,12 +123,12 @@ open_commit_count              accepted ARMs minus completions and cancels     a
                                equals COMMIT_PENDING, so each ARM ends once
 =============================  ==============================================  ================================
 
-The wait-state bound follows from the answer limit. One wait state comes
-from the first cycle after the reset is released, one from registering the
-table request, and four from a request that is answered in its fourth valid
-cycle. The twins state the same bound in two steps, because the answer limit
-belongs to each unit. A waiting access has its request valid from the next
-cycle, and the cycle after an answer completes the access.
+The wait-state bound holds for any unit, because control drops a request
+that has been valid for 64 cycles without an answer and ends the access with
+PSLVERR. One wait state comes from registering the table request and 64 from
+the cycles in which the request is valid. The twins add the steps: a waiting
+access has its request valid from the next cycle, the cycle after an answer
+completes the access, and so does the cycle after the timeout, with PSLVERR.
 
 The twins that need signals the testbench bind does not connect (the chain
 inputs, the config counts, PSTRB and the completion) read them by upward
@@ -133,11 +137,11 @@ reference into the bound ``kfs_ctrl``.
 Reachability
 ------------
 
-The ``cover`` task reaches each of these within 24 cycles: a completion while
+The ``cover`` task reaches each of these within 72 cycles: a completion while
 the ingress runs and one with the chain idle, a cancel, a take in the cycle of
 a STOP write, a table access that completes without error, a refused shadow
-write, an access with the full 6 wait states, and a change of ``cfg`` while
-the bank tracks the shadows.
+write, a table access that times out after the full 65 wait states, and a
+change of ``cfg`` while the bank tracks the shadows.
 
 Findings
 --------
@@ -156,3 +160,7 @@ Limits
   left to the ingress and top-level tests.
 * The PPS checker, start on PPS, the statistics counters, the interrupt
   logic and the ring registers are not covered by these properties.
+* A unit answer that comes after the timeout is ignored while control is
+  idle, but one that comes during the next access to the same unit would be
+  taken as its answer. The proof does not exclude this. The units answer
+  within a few cycles, far inside the bound.

@@ -74,7 +74,7 @@ APB
 
 The slave is APB4 with 32-bit data. Register accesses complete in the first
 access cycle (no wait state). Table data accesses hold PREADY low until the
-addressed unit answers (see Table windows). PSTRB must be all ones on a
+addressed unit answers, for 65 wait states at most (see Table windows). PSTRB must be all ones on a
 write, and a write with any strobe low is refused with PSLVERR and changes
 nothing. PSTRB is not looked at on reads. PPROT is ignored.
 
@@ -85,7 +85,8 @@ PSLVERR is raised, and the access changes nothing, for:
 * a write to a shadow register while a commit is pending,
 * a write to a ring's base or size while that ring is enabled,
 * a CONTROL write that is refused (see Run control),
-* a table access that the addressed unit refuses.
+* a table access that the addressed unit refuses,
+* a table access that the addressed unit does not answer in time.
 
 Reads of write-only registers return 0 without error.
 
@@ -237,7 +238,8 @@ Stokes shift of 17 puts the mean channel power of 20 LSB rms white noise near
 Live ingress settings
 ~~~~~~~~~~~~~~~~~~~~~
 
-These act at once and are not part of a commit.
+These are not part of a commit. A write with access cycle a acts from cycle
+a+1.
 
 ==================  =======  ============================  ==========
 Register            Bits     Field                         Reset
@@ -303,28 +305,81 @@ both meet.
 Statistics
 ~~~~~~~~~~
 
-Each counter is 32 bits, starts at 0 after reset and saturates at
-0xFFFF_FFFF. STATS_CLEAR sets every counter to the increment of its own
-access cycle, so an event in that cycle is kept.
+Each counter is 32 bits, starts at 0 after reset, saturates at 0xFFFF_FFFF
+and is not cleared by a read. The events of cycle t are added at the end of
+cycle t, so a read with access cycle a returns every event of cycles a-1 and
+earlier. The counters run whether a run is active or not. STATS_CLEAR sets
+every counter to the increment of its own access cycle, so an event in that
+cycle is kept.
 
-=======  ========================  =================================================
-Address  Name                      Adds, per cycle
-=======  ========================  =================================================
-0x0400   STAT_SPECTRA              1 per ``ingress_ctrl_spectrum_event``
-0x0404   STAT_PUBLISHED0           1 per ``dma_ctrl_published_event[0]``
-0x0408   STAT_PUBLISHED1           1 per ``dma_ctrl_published_event[1]``
-0x040C   STAT_DROPPED0             1 per ``dma_ctrl_dropped_event[0]``
-0x0410   STAT_DROPPED1             1 per ``dma_ctrl_dropped_event[1]``
-0x0414   STAT_AXI_ERRORS           1 per ``dma_ctrl_axi_error_event``
-0x0418   STAT_ZERO_FILLED          1 per zero-filled pin beat
-0x041C   STAT_OVERRANGE            ``ingress_ctrl_overrange_event`` (0 to 16 samples)
-0x0420   STAT_PATTERN_ERRORS       1 per ``ingress_ctrl_pattern_error_event``
-0x0424   STAT_PPS_MISSING          1 per missing PPS edge
-0x0428   STAT_PPS_DOUBLED          1 per doubled PPS edge
-0x042C   STAT_FFT_OVERFLOW         1 per cycle with any ``fft_ctrl_overflow`` bit
-0x0430   STAT_SATURATION           1 per ``stokes_ctrl_saturation_event`` (spectra)
-0x0434   STAT_FLAGGED              ``sk_ctrl_flagged_event`` (0 to 31)
-=======  ========================  =================================================
+=======  ========================  ====================================================================
+Address  Name                      Counts
+=======  ========================  ====================================================================
+0x0400   STAT_SPECTRA              spectra sent by the ingress, the PFB warm-up spectra included
+0x0404   STAT_PUBLISHED0           records published on ring 0
+0x0408   STAT_PUBLISHED1           records published on ring 1
+0x040C   STAT_DROPPED0             records of ring 0 dropped, for any reason
+0x0410   STAT_DROPPED1             records of ring 1 dropped, for any reason
+0x0414   STAT_AXI_ERRORS           write responses with BRESP 2 or 3
+0x0418   STAT_ZERO_FILLED          zero-filled pin beats of a run
+0x041C   STAT_OVERRANGE            overrange samples, 0 to 16 per beat
+0x0420   STAT_PATTERN_ERRORS       pin beats that fail the alignment-pattern check
+0x0424   STAT_PPS_MISSING          missing PPS edges
+0x0428   STAT_PPS_DOUBLED          doubled PPS edges
+0x042C   STAT_FFT_OVERFLOW         spectra in which any FFT stage overflowed
+0x0430   STAT_SATURATION           spectra in which the Stokes unit saturated a channel
+0x0434   STAT_FLAGGED              channel SK blocks flagged, 0 to 4 per cycle
+=======  ========================  ====================================================================
+
+The events are these, with t the cycle of the start pulse and pin beat u a
+beat of the run:
+
+* STAT_SPECTRA adds 1 when the frame_end beat of a spectrum leaves the
+  ingress. Spectrum s leaves in cycle t + (s+1)N/8 + 7, and every spectrum of
+  a run is sent whole, the last one after a STOP included.
+* STAT_PUBLISHEDr adds 1 per published record, one cycle after head moves
+  past it. STAT_DROPPEDr adds 1 per record that began on the stream of ring r
+  and is not published. This includes a refusal at admission (for example an
+  inactive or full ring), an abort (FIFO overflow, length mismatch, a stop or
+  commit at the source) and the discard after an AXI error. Once the chain is
+  idle and every response has returned, the two counters of a ring add up to
+  the records begun on it. A drop can be counted a few cycles after its cause,
+  because the DMA queues drops and reports one per cycle (Output DMA note,
+  Events).
+* STAT_AXI_ERRORS adds 1 per error response, also during recovery.
+* STAT_ZERO_FILLED adds 1 per pin beat u of a run with ``adc_x_valid`` or
+  ``adc_y_valid`` low while the test source is off, in cycle u+8. A beat with
+  both lanes low counts once.
+* STAT_OVERRANGE adds, in cycle u+9, the number of samples of pin beat u over
+  both polarizations whose magnitude is at or above ``overrange_level`` as
+  it stands in cycle u+8. Zero-filled beats add nothing, and with the test
+  source on its samples are checked.
+* STAT_PATTERN_ERRORS adds 1 in cycle u+2 for a pin beat u, in a run or not,
+  in which either polarization fails the check of the Sample ingress note.
+  Both polarizations failing in one beat count once.
+* STAT_PPS_MISSING and STAT_PPS_DOUBLED add 1 in the cycle in which the PPS
+  checker decides a missing or doubled edge (see Checker). While the pin stays
+  low, a locked checker counts one missing edge every P cycles.
+* STAT_SATURATION adds 1 per spectrum that saturated at least one channel in
+  the Stokes unit, when its frame_end beat leaves that unit.
+* STAT_FLAGGED adds the number of channels with ``flagged`` set in each
+  release pass of the SK unit (SK note, Release pass), flagged by either
+  polarization or by S2 saturation. Blanked blocks add nothing. A pass counts
+  whether or not the record that takes it is published.
+
+STAT_FFT_OVERFLOW counts spectra, not stage pulses. A spectrum counts once
+when any FFT stage, or the multiply after it, clipped a result computed from
+that spectrum's own frame, which is the spectrum's ``status.fft_overflow`` of
+the FFT note. The event is the cycle in which the spectrum's frame_end beat
+leaves the FFT. The stages overlap frames, so in one cycle a late stage can
+clip spectrum s while an early stage clips spectrum s+1. Each clip counts
+against the frame whose points it combined, so s and s+1 each count once,
+and a spectrum with clips in several stages or cycles still counts once.
+Spectra that never leave the FFT add nothing. Those are the PFB warm-up
+spectra and frames cut by a reset. The header field ``overflow_spectra``
+counts the same bit over the spectra of a record. FFT_OVERFLOW and
+IRQ_STATUS.FFT_OVERFLOW follow the per-stage pulses of
+``fft_ctrl_overflow``.
 
 Run control
 -----------
@@ -340,11 +395,25 @@ pulse, and a pulse in cycle t makes pin beat t sample 0 of spectrum 0.
   first cycle at or after a in which the chain is idle. The start pulse is in
   cycle i+1, so pin beat i+1 is sample 0. With an idle chain this is pin beat
   a+1. While the chain is still draining, STATUS shows START_PENDING.
-* Start on PPS. After a START_PPS write, the first PPS edge that the checker
-  accepts in a cycle where the chain is idle, and was idle in the cycle
-  before, starts the run. With the pin first high in cycle T, the edge's
-  cycle is T+1, the start pulse is in cycle T+1, and pin beat T+1 is sample 0
-  of spectrum 0. An accepted edge that finds the chain busy is skipped.
+* Start on PPS. For a START_PPS write whose access cycle is a, the run
+  starts on the first edge that the checker accepts in a cycle after a in
+  which the chain is idle and was idle in the cycle before. With the pin first
+  high in cycle T, the edge's cycle is T+1, the start pulse is in cycle T+1,
+  and pin beat T+1 is sample 0 of spectrum 0. Its tag carries the PPS count
+  of that edge and sample offset 0.
+
+The edges that do not start a waiting run are these:
+
+* an accepted edge in cycle a itself, which is too early, so the run starts
+  on the next accepted edge, about one period later,
+* an accepted edge that finds the chain busy,
+* any edge that the checker does not accept, including every edge before it
+  locks and every doubled edge,
+* an accepted edge in the access cycle of a STOP write, because the STOP
+  cancels the waiting start first.
+
+A missing edge starts nothing. The flywheel moves the reference one period
+on, so the next good edge is accepted and starts the run.
 
 Stop
 ~~~~
@@ -470,19 +539,33 @@ PPS_LATCH_OFFSET       sample offset within that spectrum
 PPS_LATCH_COUNT        the new PPS count
 =====================  =================================================================================================================
 
-For a start on PPS the latch reads spectrum 0, offset 0 and valid.
+For a start on PPS the latch reads spectrum 0, offset 0 and valid. The latch
+is also taken at accepted edges while no run is active, with bit 31 clear.
+Before the first start after reset the position counts as if a start pulse
+had come in cycle R+2, the cycle in which the internal reset is released (see
+Reset).
 
 Table windows
 -------------
 
 Each window has an index register and a data register. A data access sends
 one request on the table port with the window's table id, the index and, for
-writes, PWDATA. The request is held until the addressed unit answers with
-done. With the access cycle a, the request is on the port from cycle a+1, and
-with done in cycle d the access completes in cycle d+1, with the unit's read
-data and PSLVERR set if the unit set error. The request is low again from
-cycle d+1. After an access without error the index rises by one, so a table can be
-streamed. A refused access leaves the index.
+writes, PWDATA. With the access cycle a, the request is on the port from
+cycle a+1 and is held until the addressed unit answers with done. With done in
+cycle d the access completes in cycle d+1, with the unit's read data and
+PSLVERR set if the unit set error. The request is low again from cycle d+1.
+
+Control bounds the wait. If no done comes in cycles a+1 to a+64, control drops
+the request in cycle a+65 and completes the access in that cycle with PSLVERR
+and read data 0, and a done that comes later is ignored. A table access thus
+completes in cycle a+65 at the latest, running, stopped or just after reset.
+For an access that is already waiting when the internal reset is released, a
+is R+3 (see Reset). Each unit answers within a few cycles in every state (the
+unit notes give the timing), so the bound is reached only when a unit fails
+to answer.
+
+After an access without error the index rises by one, so a table can be
+streamed. A refused or timed-out access leaves the index.
 
 ===============  ============  ====================================================
 Window           Table id      Index and data
@@ -599,6 +682,11 @@ START while draining                       held (START_PENDING) until the chain 
 START while running                        refused with PSLVERR
 START_PPS and an accepted edge with the    edge skipped, the start waits for the next accepted edge
 chain busy
+START_PPS in the cycle of an accepted      edge too early, the start waits for the next accepted
+edge                                       edge
+STOP in the cycle of the accepted edge     STOP wins, no start pulse, STATUS bits 0 to 2 clear
+that would start a waiting run
+Table access that no unit answers          PSLVERR in cycle a+65, index unchanged
 W1C against an event on the same bit       event wins, the bit stays set
 STATS_CLEAR against an event               counter restarts at that cycle's increment
 Base or size write with the ring enabled   refused with PSLVERR

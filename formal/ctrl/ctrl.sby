@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 24
+cover: depth 72
 timeout 240
 
 [engines]

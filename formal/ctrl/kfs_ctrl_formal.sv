@@ -28,8 +28,7 @@ module kfs_ctrl_formal
     input kfs_table_rsp_t filterbank_table_rsp
 );
 
-  localparam int unsigned RESPONSE_LIMIT = 3;  // cycles a unit may hold a table request
-  localparam int unsigned WAIT_BOUND = RESPONSE_LIMIT + 3;  // wait states of one APB access
+  localparam int unsigned WAIT_BOUND = 64;  // wait states of one APB access, the control timeout
 
   // DESIGN
   logic                                    apb_pready;
@@ -86,6 +85,7 @@ module kfs_ctrl_formal
       .pfb_ctrl_table_rsp              (pfb_table_rsp),
       .filterbank_ctrl_table_rsp       (filterbank_table_rsp),
       .fft_ctrl_overflow               ('0),
+      .fft_ctrl_spectrum_overflow      (1'b0),
       .stokes_ctrl_saturation_event    (1'b0),
       .sk_ctrl_flagged_event           (5'd0),
       .filterbank_ctrl_config_count    (filterbank_config_count),
@@ -170,9 +170,8 @@ module kfs_ctrl_formal
   end
 
   // TABLE UNITS
-  // A unit answers only the request addressed to it, within RESPONSE_LIMIT cycles.
-  logic [2:0] request_age;
-  logic       answer;
+  // A unit answers only the request addressed to it, late or never.
+  logic answer;
 
   always_comb begin
     unique case (table_req.table_id)
@@ -182,21 +181,10 @@ module kfs_ctrl_formal
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !table_req.valid || answer) begin
-      request_age <= '0;
-    end else begin
-      request_age <= request_age + 3'd1;
-    end
-  end
-
   always_comb begin
     assume (!pfb_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_PFB_COEF)));
     assume (!filterbank_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_FB_GAIN)));
     assume (!ingress_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_HISTOGRAM)));
-    if (!first_cycle && table_req.valid && (request_age >= 3'(RESPONSE_LIMIT))) begin
-      assume (answer);
-    end
   end
 
   // OBSERVERS
@@ -218,7 +206,7 @@ module kfs_ctrl_formal
   logic take_seen;  // a take since the last accepted arm
   logic done_seen;  // a completion since the last accepted arm
   logic [1:0] open_commits;  // accepted arms not yet completed, cancels seen a cycle late
-  logic [3:0] wait_count;
+  logic [7:0] wait_count;  // wait states since the reset released
   logic target_valid;  // count of the taken commit known
   logic [CONFIG_COUNT_W-1:0] target;
   logic completion_due;
@@ -277,10 +265,10 @@ module kfs_ctrl_formal
                         && ((target_valid && (filterbank_config_count == target)) || chain_idle);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !access || apb_pready) begin
+    if (!rst_n || !rst_q || !access || apb_pready) begin
       wait_count <= '0;
     end else begin
-      wait_count <= wait_count + 4'd1;
+      wait_count <= wait_count + 8'd1;
     end
   end
 
@@ -302,7 +290,10 @@ module kfs_ctrl_formal
       assert (!(access && apb_pready && (apb_paddr[1:0] != 2'b00)) || apb_pslverr);
     end
     if (rst_n) begin
-      access_bounded : assert (!access || apb_pready || (wait_count < 4'(WAIT_BOUND)));
+      access_bounded : assert (!access || apb_pready || (wait_count <= 8'(WAIT_BOUND)));
+    end
+    if (settled) begin
+      timeout_matches_design : assert (WAIT_BOUND == u_ctrl.TABLE_TIMEOUT);
     end
 
     // Committed bank
@@ -359,7 +350,7 @@ module kfs_ctrl_formal
       cover (take && u_ctrl.stop_write);
       cover (access && apb_pready && table_data_address && !apb_pslverr);
       cover (access && apb_pready && apb_pwrite && shadow_address && apb_pslverr);
-      cover (wait_count == 4'(WAIT_BOUND) && apb_pready);
+      cover (wait_count == 8'(WAIT_BOUND + 1) && apb_pready && apb_pslverr);
       cover ((cfg != cfg_q) && bank_tracks_q);
     end
   end

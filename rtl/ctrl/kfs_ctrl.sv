@@ -47,6 +47,7 @@ module kfs_ctrl
     input kfs_table_rsp_t                            pfb_ctrl_table_rsp,
     input kfs_table_rsp_t                            filterbank_ctrl_table_rsp,
     input logic           [FFT_STAGES_MAX-1:0]       fft_ctrl_overflow,
+    input logic                                      fft_ctrl_spectrum_overflow,
     input logic                                      stokes_ctrl_saturation_event,
     input logic           [               4:0]       sk_ctrl_flagged_event,
     input logic           [CONFIG_COUNT_W-1:0]       filterbank_ctrl_config_count,
@@ -115,6 +116,7 @@ module kfs_ctrl
   localparam logic [31:0] ID_VALUE = 32'h4B46_0100;
   localparam int unsigned STAT_COUNTERS = 14;
   localparam int unsigned IRQ_W = 10;
+  localparam int unsigned TABLE_TIMEOUT = 64;  // request cycles before a table access fails
 
   localparam int unsigned IRQ_RING0 = 0;
   localparam int unsigned IRQ_RING1 = 1;
@@ -643,7 +645,9 @@ module kfs_ctrl
     end
   end
 
-  kfs_ctrl_table u_table (
+  kfs_ctrl_table #(
+      .TIMEOUT_CYCLES(TABLE_TIMEOUT)
+  ) u_table (
       .clk           (clk),
       .rst_n         (rst_n),
       .request       (table_request),
@@ -735,7 +739,7 @@ module kfs_ctrl
     stat_increment[8]  = {4'd0, ingress_ctrl_pattern_error_event};
     stat_increment[9]  = {4'd0, pps_missing};
     stat_increment[10] = {4'd0, pps_doubled};
-    stat_increment[11] = {4'd0, |fft_ctrl_overflow};
+    stat_increment[11] = {4'd0, fft_ctrl_spectrum_overflow};
     stat_increment[12] = {4'd0, stokes_ctrl_saturation_event};
     stat_increment[13] = sk_ctrl_flagged_event;
   end

@@ -87,6 +87,7 @@ module kfs_ctrl_checker
   logic [CONFIG_COUNT_W-1:0] filterbank_config_count;
   logic [    SPECTRUM_W-1:0] commit_spectrum;
   logic [               3:0] apb_pstrb;
+  logic                      table_expired;
 
   assign ingress_running         = kfs_ctrl.ingress_ctrl_running;
   assign chain_idle              = !kfs_ctrl.chain_busy && !kfs_ctrl.ingress_ctrl_running;
@@ -96,6 +97,7 @@ module kfs_ctrl_checker
   assign filterbank_config_count = kfs_ctrl.filterbank_ctrl_config_count;
   assign commit_spectrum         = kfs_ctrl.ctrl_ingress_commit_spectrum;
   assign apb_pstrb               = kfs_ctrl.apb_pstrb;
+  assign table_expired           = kfs_ctrl.u_table.expired;
 
   // DECODE AND TRACKING
   logic                      access;
@@ -112,6 +114,7 @@ module kfs_ctrl_checker
   logic [               1:0] open_commits;  // accepted arms not yet completed, cancels a cycle late
   logic                      target_valid;
   logic [CONFIG_COUNT_W-1:0] target;
+  logic [               7:0] wait_count;  // wait states of the current access since release
 
   assign access = apb_psel && apb_penable;
   assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0134) && (apb_paddr[1:0] == 2'b00);
@@ -131,8 +134,10 @@ module kfs_ctrl_checker
       open_commits    <= '0;
       target_valid    <= 1'b0;
       target          <= '0;
+      wait_count      <= '0;
     end else begin
       released        <= 1'b1;
+      wait_count      <= (access && released && !apb_pready) ? wait_count + 8'd1 : 8'd0;
       take_delay      <= take;
       pending_before  <= commit_pending;
       complete_before <= commit_complete;
@@ -172,6 +177,14 @@ module kfs_ctrl_checker
 
   a_answer_completes :
   assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && table_answer |=> apb_pready);
+
+  a_table_access_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && released && !apb_pready |-> wait_count <= 8'(kfs_ctrl.TABLE_TIMEOUT));
+
+  a_timeout_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_expired && !table_answer |=> apb_pready && apb_pslverr);
 
   // FORMAL TWINS: COMMITTED BANK
   a_bank_matches_shadow :
@@ -246,11 +259,12 @@ module kfs_ctrl_checker
   // TABLE PORT
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    table_req.valid && !table_answer |=> table_req.valid && $stable(
+    table_req.valid && !table_answer && !table_expired |=> table_req.valid && $stable(
       table_req
   ));
 
   a_request_drops_after_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && table_answer |=> !table_req.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_req.valid && (table_answer || table_expired) |=> !table_req.valid);
 
 endmodule

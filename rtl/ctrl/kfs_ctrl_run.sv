@@ -74,7 +74,9 @@ module kfs_ctrl_run
   assign chain_idle = ~chain_busy & ~ingress_running;
 
   // RUN STATE
-  assign pps_start = (run_state_q == RUN_PPS_WAIT) & pps_accept & chain_idle & chain_idle_q;
+  // A STOP write in the cycle of the accepted edge cancels the start
+  assign pps_start = (run_state_q == RUN_PPS_WAIT) & pps_accept & chain_idle & chain_idle_q
+                   & ~stop_write;
   assign start_now = (start_write & chain_idle)
                    | ((run_state_q == RUN_START_WAIT) & chain_idle & ~stop_write);
 

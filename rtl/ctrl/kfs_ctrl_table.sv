@@ -1,7 +1,9 @@
 // Table window access, one request held until the addressed unit answers.
 module kfs_ctrl_table
   import kfs_pkg::*;
-(
+#(
+    parameter int unsigned TIMEOUT_CYCLES = 64  // request cycles before control answers itself
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,11 +32,15 @@ module kfs_ctrl_table
     TABLE_DONE
   } table_state_e;
 
+  localparam int unsigned WAIT_W = $clog2(TIMEOUT_CYCLES);
+
   table_state_e                    state_q;
   kfs_table_req_t                  request_q;
   kfs_table_rsp_t                  response;
   logic                            error_q;
   logic           [APB_DATA_W-1:0] rdata_q;
+  logic           [    WAIT_W-1:0] wait_q;
+  logic                            expired;
 
   // RESPONSE SELECT
   always_comb begin
@@ -46,6 +52,11 @@ module kfs_ctrl_table
     endcase
   end
 
+  // TIMEOUT
+  // A unit that never answers would hold PREADY low for good, so the request
+  // is withdrawn after TIMEOUT_CYCLES and the access ends with an error.
+  assign expired = (state_q == TABLE_WAIT) & (wait_q == WAIT_W'(TIMEOUT_CYCLES - 1));
+
   // REQUEST STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,6 +64,7 @@ module kfs_ctrl_table
       request_q <= '0;
       error_q   <= 1'b0;
       rdata_q   <= '0;
+      wait_q    <= '0;
     end else begin
       unique case (state_q)
         TABLE_IDLE: begin
@@ -62,6 +74,7 @@ module kfs_ctrl_table
             request_q.table_id <= table_id;
             request_q.index    <= index;
             request_q.wdata    <= wdata;
+            wait_q             <= '0;
             state_q            <= TABLE_WAIT;
           end
         end
@@ -71,6 +84,13 @@ module kfs_ctrl_table
             error_q         <= response.error;
             rdata_q         <= request_q.write ? '0 : response.rdata;
             state_q         <= TABLE_DONE;
+          end else if (expired) begin
+            request_q.valid <= 1'b0;
+            error_q         <= 1'b1;
+            rdata_q         <= '0;
+            state_q         <= TABLE_DONE;
+          end else begin
+            wait_q <= wait_q + 1'b1;
           end
         end
         default: begin

@@ -118,6 +118,7 @@ module kfs_top
   kfs_table_rsp_t            ingress_ctrl_table_rsp;
   kfs_table_rsp_t            pfb_ctrl_table_rsp;
   logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
+  logic                      fft_ctrl_spectrum_overflow;
   logic                      stokes_ctrl_saturation_event;
   logic [4:0]                sk_ctrl_flagged_event;
   logic [CONFIG_COUNT_W-1:0] filterbank_ctrl_config_count;
@@ -221,6 +222,11 @@ module kfs_top
       .fft_separate_data (fft_separate_data),
       .fft_ctrl_overflow (fft_ctrl_overflow)
   );
+
+  // A spectrum's own overflow bit is on its output frame_end beat, so control
+  // counts spectra there rather than the per-stage pulses.
+  assign fft_ctrl_spectrum_overflow = fft_separate_frame.valid & fft_separate_frame.frame_end
+                                    & fft_separate_frame.status.fft_overflow;
 
   // REORDER AND SEPARATION
   kfs_separate #(
@@ -387,6 +393,7 @@ module kfs_top
       .pfb_ctrl_table_rsp              (pfb_ctrl_table_rsp),
       .filterbank_ctrl_table_rsp       (filterbank_ctrl_table_rsp),
       .fft_ctrl_overflow               (fft_ctrl_overflow),
+      .fft_ctrl_spectrum_overflow      (fft_ctrl_spectrum_overflow),
       .stokes_ctrl_saturation_event    (stokes_ctrl_saturation_event),
       .sk_ctrl_flagged_event           (sk_ctrl_flagged_event),
       .filterbank_ctrl_config_count    (filterbank_ctrl_config_count),

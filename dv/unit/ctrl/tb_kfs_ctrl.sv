@@ -6,6 +6,7 @@ module tb_kfs_ctrl;
   localparam int unsigned FRAME_CYCLES = 1 << (LOG2_POINTS - 3);
   localparam int unsigned PIPE_LATENCY = 300;  // ingress to filterbank in the stub chain
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int NEVER = 1_000_000;  // stub delay of a unit that does not answer
 
   // REGISTER ADDRESSES
   localparam logic [15:0] ID = 16'h0000;
@@ -137,6 +138,7 @@ module tb_kfs_ctrl;
   kfs_table_rsp_t                                pfb_rsp;
   kfs_table_rsp_t                                filterbank_rsp;
   logic              [ FFT_STAGES_MAX-1:0]       fft_overflow = '0;
+  logic                                          spectrum_overflow = 1'b0;
   logic                                          saturation_event = 1'b0;
   logic              [                4:0]       flagged_event = '0;
   logic              [ CONFIG_COUNT_W-1:0]       filterbank_config_count;
@@ -189,6 +191,7 @@ module tb_kfs_ctrl;
       .pfb_ctrl_table_rsp              (pfb_rsp),
       .filterbank_ctrl_table_rsp       (filterbank_rsp),
       .fft_ctrl_overflow               (fft_overflow),
+      .fft_ctrl_spectrum_overflow      (spectrum_overflow),
       .stokes_ctrl_saturation_event    (saturation_event),
       .sk_ctrl_flagged_event           (flagged_event),
       .filterbank_ctrl_config_count    (filterbank_config_count),
@@ -342,6 +345,7 @@ module tb_kfs_ctrl;
   int taken_cycles[$];
   int histogram_start_cycles[$];
   bit pready_in_reset = 1'b0;
+  int last_request_cycle = 0;
 
   always @(negedge clk) begin
     if (start) start_cycles.push_back(cycle);
@@ -349,12 +353,14 @@ module tb_kfs_ctrl;
     if (commit_taken) taken_cycles.push_back(cycle);
     if (live.histogram_start) histogram_start_cycles.push_back(cycle);
     if (!rst_sync_n && pready) pready_in_reset = 1'b1;
+    if (table_req.valid) last_request_cycle = cycle;
   end
 
   // APB HOST
   // Setup phase in the cycle after the call's first clock edge, access phase
   // in the next one, then wait for PREADY.
   int last_access_cycle;
+  int access_begin_cycle;
 
   task automatic apb_transfer(input bit write, input logic [15:0] address, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] read_data,
@@ -368,10 +374,11 @@ module tb_kfs_ctrl;
     pstrb   <= write ? strobe : 4'h0;
     @(posedge clk);
     penable <= 1'b1;
-    forever begin
-      @(negedge clk);
-      if (pready) break;
+    @(negedge clk);
+    access_begin_cycle = cycle;
+    while (!pready) begin
       @(posedge clk);
+      @(negedge clk);
     end
     read_data         = prdata;
     error             = pslverr;
@@ -1109,6 +1116,13 @@ module tb_kfs_ctrl;
     @(posedge clk) published_event <= 2'b00;
     @(posedge clk) dropped_event[1] <= 1'b1;
     @(posedge clk) dropped_event[1] <= 1'b0;
+    // Stage pulses alone leave the spectrum counter alone
+    @(posedge clk) spectrum_overflow <= 1'b1;
+    @(posedge clk) spectrum_overflow <= 1'b0;
+    fft_overflow <= 17'h0_0003;
+    @(posedge clk) fft_overflow <= '0;
+    spectrum_overflow <= 1'b1;
+    @(posedge clk) spectrum_overflow <= 1'b0;
     wait_cycles(1);
     expect_register(STAT + 16'h04, 32'd1, "published 0");
     expect_register(STAT + 16'h08, 32'd2, "published 1");
@@ -1118,7 +1132,7 @@ module tb_kfs_ctrl;
     expect_register(STAT + 16'h18, 32'd2, "zero filled");
     expect_register(STAT + 16'h1C, 32'd19, "overrange");
     expect_register(STAT + 16'h20, 32'd1, "pattern errors");
-    expect_register(STAT + 16'h2C, 32'd3, "fft overflow cycles");
+    expect_register(STAT + 16'h2C, 32'd2, "fft overflow spectra");
     expect_register(STAT + 16'h30, 32'd1, "saturation spectra");
     expect_register(STAT + 16'h34, 32'd7, "flagged");
 
@@ -1204,6 +1218,197 @@ module tb_kfs_ctrl;
     write_register(SK_T_LO, 32'd0);
   endtask
 
+  // START ON PPS AROUND THE EDGE
+  // Returns the first pin cycle on the checker's grid at or after earliest.
+  function automatic int pin_on_grid(input int pin, input int earliest);
+    int next;
+    next = pin;
+    while (next < earliest) next += PERIOD;
+    return next;
+  endfunction
+
+  task automatic test_pps_start_races();
+    int          pin;
+    int          starts_before;
+    logic        error;
+    logic [31:0] data;
+    $display("test: start on PPS around the edge, STOP in the edge cycle, across a missing edge");
+    write_register(PPS_TOLERANCE, TOLERANCE);
+    write_register(PPS_PERIOD, PERIOD);
+    pin = cycle + 20;
+    pps_pin_at(pin);
+    pps_pin_at(pin + PERIOD);
+    pin = pin + 2 * PERIOD;
+    pps_pin_at(pin);
+    wait_cycles(2);
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED");
+
+    // Armed in the edge cycle itself: that edge is too early, the next one starts
+    starts_before = start_cycles.size();
+    pin = pin_on_grid(pin, cycle + 20);
+    fork
+      pps_pin_at(pin);
+      write_at_cycle(pin + 1, CONTROL, CMD_START_PPS, error);
+    join
+    check(!error, "START_PPS refused");
+    wait_cycles(2);
+    check(start_cycles.size() == starts_before, "start on the edge of the arming cycle");
+    expect_status_bit(S_PPS_START_ARMED, 1'b1, "PPS_START_ARMED after a too early edge");
+    pin = pin + PERIOD;
+    pps_pin_at(pin);
+    wait_cycles(2);
+    check(start_cycles.size() == starts_before + 1 && start_cycles[$] == pin + 1, $sformatf(
+          "start at %0d, pin at %0d", start_cycles[$], pin));
+    stop_and_drain();
+
+    // Armed in the cycle before the edge cycle
+    starts_before = start_cycles.size();
+    pin = pin_on_grid(pin, cycle + 20);
+    fork
+      pps_pin_at(pin);
+      write_at_cycle(pin, CONTROL, CMD_START_PPS, error);
+    join
+    wait_cycles(2);
+    check(start_cycles.size() == starts_before + 1 && start_cycles[$] == pin + 1, $sformatf(
+          "late arm start at %0d, pin at %0d", start_cycles[$], pin));
+    expect_register(PPS_LATCH_SPECTRUM_LO, 32'd0, "latched spectrum at a late-armed start");
+    expect_register(PPS_LATCH_SPECTRUM_HI, 32'h8000_0000, "latch valid at a late-armed start");
+    expect_register(PPS_LATCH_OFFSET, 32'd0, "latched offset at a late-armed start");
+    stop_and_drain();
+
+    // STOP in the edge cycle cancels the start
+    write_register(CONTROL, CMD_START_PPS);
+    starts_before = start_cycles.size();
+    pin = pin_on_grid(pin, cycle + 20);
+    fork
+      pps_pin_at(pin);
+      write_at_cycle(pin + 1, CONTROL, CMD_STOP, error);
+    join
+    wait_cycles(2);
+    check(start_cycles.size() == starts_before, "STOP in the edge cycle did not cancel the start");
+    read_register(STATUS, data);
+    check(data[2:0] == 3'b000, $sformatf("status after STOP in the edge cycle 0x%08h", data));
+    read_register(PPS_LATCH_SPECTRUM_HI, data);
+    check(!data[31], "latch valid without a run");
+    stop_and_drain();
+
+    // Across a missing edge: the flywheel edge one period later starts the run
+    write_register(CONTROL, CMD_START_PPS);
+    starts_before = start_cycles.size();
+    pin = pin_on_grid(pin, cycle + 20);
+    pps_pin_at(pin);
+    wait_cycles(2);
+    check(start_cycles.size() == starts_before + 1, "no start before the missing edge");
+    stop_and_drain();
+    write_register(CONTROL, CMD_START_PPS);
+    starts_before = start_cycles.size();
+    read_register(PPS_COUNT, data);
+    begin
+      int count_before;
+      count_before = int'(data);
+      pin = pin_on_grid(pin + PERIOD, cycle + 20);
+      // No pin at this grid point, the next one is on time
+      wait_until_cycle(pin + 1 + TOLERANCE + 2);
+      check(start_cycles.size() == starts_before, "start without an edge");
+      pin = pin + PERIOD + 2;
+      pps_pin_at(pin);
+      wait_cycles(2);
+      check(start_cycles.size() == starts_before + 1 && start_cycles[$] == pin + 1, $sformatf(
+            "start after a missing edge at %0d, pin at %0d", start_cycles[$], pin));
+      expect_register(PPS_COUNT, 32'(count_before + 2), "PPS_COUNT across a missing edge");
+      expect_register(PPS_LATCH_COUNT, 32'(count_before + 2),
+                      "latched count across a missing edge");
+      expect_register(PPS_LATCH_OFFSET, 32'd0, "latched offset after a missing edge");
+    end
+    stop_and_drain();
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
+  // TABLE ACCESS BOUND
+  // Access cycle a puts the request on the port from a+1. An answer in cycle
+  // a+64 or earlier completes the access one cycle later, and without one the
+  // access fails in cycle a+65. The stub answers in cycle a+2+table_delay.
+  task automatic expect_table_bound(input string state_name, input int first_cycle = -1);
+    logic [31:0] data;
+    logic        error;
+    int          begin_cycle;
+    int          requests_before;
+
+    // Unit that never answers
+    table_delay = NEVER;
+    requests_before = table_requests;
+    apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+    begin_cycle = first_cycle >= 0 ? first_cycle : access_begin_cycle;
+    check(error && data == 32'd0, $sformatf(
+          "%s: silent unit, PSLVERR %0b data 0x%08h", state_name, error, data));
+    check_equal(64'(last_access_cycle), 64'(begin_cycle + 65), $sformatf(
+                "%s: completion of an unanswered access", state_name));
+    check_equal(64'(last_request_cycle), 64'(begin_cycle + 64), $sformatf(
+                "%s: last request cycle", state_name));
+    check(table_requests == requests_before + 1, $sformatf("%s: one request", state_name));
+    expect_register(HISTOGRAM_INDEX, 32'd0, $sformatf("%s: index after a timeout", state_name));
+
+    // Answer in the last cycle of the bound
+    table_delay = 62;
+    apb_transfer(1'b1, FB_GAIN_DATA, 32'h0012_0034, 4'hF, data, error);
+    check(!error, $sformatf("%s: answer in the last cycle refused", state_name));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 65), $sformatf(
+                "%s: completion of a last-cycle answer", state_name));
+    expect_register(FB_GAIN_INDEX, 32'd1, $sformatf(
+                    "%s: index after a last-cycle answer", state_name));
+
+    // Answer one cycle too late is ignored
+    table_delay = 63;
+    apb_transfer(1'b0, PFB_COEF_DATA, 32'd0, 4'h0, data, error);
+    check(error && data == 32'd0, $sformatf("%s: late answer taken", state_name));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 65), $sformatf(
+                "%s: completion against a late answer", state_name));
+
+    // Ordinary answer
+    table_delay = 3;
+    apb_transfer(1'b0, PFB_COEF_DATA, 32'd0, 4'h0, data, error);
+    check(!error && data == 32'hDEAD_0000, $sformatf("%s: ordinary read 0x%08h", state_name, data));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 6), $sformatf(
+                "%s: completion of an ordinary read", state_name));
+    write_register(PFB_COEF_INDEX, 32'd0);
+    write_register(FB_GAIN_INDEX, 32'd0);
+    write_register(HISTOGRAM_INDEX, 32'd0);
+  endtask
+
+  task automatic test_table_bound_stopped();
+    $display("test: table access bound while stopped");
+    expect_table_bound("stopped");
+  endtask
+
+  task automatic test_table_bound_running();
+    int start_cycle;
+    $display("test: table access bound while running");
+    start_run(start_cycle);
+    expect_table_bound("running");
+    check(ingress_running, "run ended during the table test");
+    stop_and_drain();
+  endtask
+
+  // The first access is set up in the cycle rst_n rises and may complete no
+  // earlier than three cycles later, so its bound counts from there.
+  task automatic test_table_bound_after_reset();
+    int rise_cycle;
+    $display("test: table access bound just after reset");
+    @(posedge clk) rst_n <= 1'b0;
+    wait_cycles(4);
+    @(negedge clk);
+    rise_cycle = cycle + 1;
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      expect_table_bound("after reset", rise_cycle + 3);
+    join
+  endtask
+
   // POWER-ON RESET EDGE
   // An asynchronous reset acts in simulation only on its edge. From random
   // initial state the internal reset may already read low at time 0, so it is
@@ -1238,9 +1443,13 @@ module tb_kfs_ctrl;
     test_arm_stopped();
     test_start_pending();
     test_pps();
+    test_pps_start_races();
     test_w1c_irq_stats();
     test_reset_mid_traffic(1'b0);
     test_reset_mid_traffic(1'b1);
+    test_table_bound_stopped();
+    test_table_bound_running();
+    test_table_bound_after_reset();
 
     if (errors == 0) begin
       $display("PASS tb_kfs_ctrl");
