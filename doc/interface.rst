@@ -74,9 +74,10 @@ APB
 
 The slave is APB4 with 32-bit data. Register accesses complete in the first
 access cycle (no wait state). Table data accesses hold PREADY low until the
-addressed unit answers, for 65 wait states at most (see Table windows). PSTRB must be all ones on a
-write, and a write with any strobe low is refused with PSLVERR and changes
-nothing. PSTRB is not looked at on reads. PPROT is ignored.
+addressed unit answers, for 65 wait states at most (see Table windows). PSTRB
+must be all ones on a write, and a write with any strobe low is refused with
+PSLVERR and changes nothing. PSTRB is not looked at on reads. PPROT is
+ignored.
 
 PSLVERR is raised, and the access changes nothing, for:
 
