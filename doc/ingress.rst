@@ -182,9 +182,9 @@ not, and each polarization is checked on its own beats with valid high.
 
 ``ingress_ctrl_pattern_error_event`` is asserted for one cycle, cycle u+2 for
 pin beat u, when either polarization fails. The enable is the one in force in
-cycle u+1. Control counts
-these events, and the count is of beats, not of samples. A single bad byte 0
-costs two errors, one on its own beat and one on the next.
+cycle u+1. Control counts these events, and the count is of beats, not of
+samples. A single bad byte 0 costs two errors, one on its own beat and one on
+the next.
 
 Histogram
 ---------
