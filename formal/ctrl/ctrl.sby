@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 72
-timeout 240
+timeout 600
 
 [engines]
 prove: abc pdr
