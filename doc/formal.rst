@@ -22,9 +22,9 @@ dma ``narrow``      abc bmc3   bounded          44 cycles   PASS
 dma ``reach``       abc bmc3   expected fail    44 cycles   FAIL, as expected
 ==================  =========  ===============  ==========  ==================
 
-The control job takes two to three minutes. The whole run took 14 minutes on the
-shared machine, almost all of it in the DMA's ``narrow`` task. The DMA note
-gives that job's environment and properties.
+The control job takes two to three minutes. The whole run took 14 minutes on
+the shared machine, almost all of it in the DMA's ``narrow`` task. The DMA
+note gives that job's environment and properties.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
