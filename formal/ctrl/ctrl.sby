@@ -5,8 +5,8 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 24
-timeout 240
+cover: depth 72
+timeout 600
 
 [engines]
 prove: abc pdr
