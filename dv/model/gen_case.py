@@ -12,10 +12,11 @@ def write_apb(path, timeline):
     with open(path, 'w') as f:
         for entry in timeline:
             if entry[1] == 'W':
-                f.write('%d W %X %X\n' % (entry[0], entry[2], entry[3] & 0xFFFFFFFF))
+                extra = ''.join(' ' + flag for flag in entry[4:])
+                f.write('%d W %X %X%s\n' % (entry[0], entry[2], entry[3] & 0xFFFFFFFF, extra))
             else:
                 cycle, _, addr, expected, mask = entry[:5]
-                extra = ' E' if len(entry) > 5 and entry[5] == 'E' else ''
+                extra = ''.join(' ' + flag for flag in entry[5:])
                 f.write('%d R %X %X %X%s\n' % (cycle, addr, expected & 0xFFFFFFFF,
                                                 mask & 0xFFFFFFFF, extra))
 
@@ -63,6 +64,9 @@ def main():
         config['reset_cycles'].append('%d:%d' % (cycle, length))
     if 'reset_cycles' in config:
         config['reset_cycles'] = ','.join(config['reset_cycles'])
+    if host.get('axi_stall'):
+        config['axi_stall'] = ','.join('%d:%d' % stall for stall in host['axi_stall'])
+    config.update(case.get('testbench', {}))
     with open(os.path.join(args.outdir, 'tb.cfg'), 'w') as f:
         f.write(''.join('%s=%s\n' % (key, value) for key, value in config.items()))
     write_records(os.path.join(args.outdir, 'expected_ring0.txt'), result.records[0])

@@ -175,6 +175,7 @@ package kfs_tb_pkg;
     longint completions = 0;
     longint scenario_completions = 0;
     int unsigned last_wait = 0;  // access cycles with PREADY low in the last transfer
+    logic [3:0] write_strobe = 4'hF;  // PSTRB of the next write, all ones unless a case asks
 
     function new(virtual kfs_apb_if apb_vif);
       vif = apb_vif;
@@ -214,7 +215,7 @@ package kfs_tb_pkg;
       vif.pwrite  = write;
       vif.paddr   = address;
       vif.pwdata  = write ? wdata : '0;
-      vif.pstrb   = write ? 4'hF : 4'h0;
+      vif.pstrb   = write ? write_strobe : 4'h0;
       vif.pprot   = 3'b000;
 
       // Access phase
@@ -287,6 +288,8 @@ package kfs_tb_pkg;
     kfs_tb_random rng;
     int unsigned ready_low_percent = 40;
     int unsigned max_latency = 768;
+    int unsigned min_latency = 0;
+    bit stalled = 0;  // AWREADY and WREADY held low, set by the testbench top
     longint error_bursts[$];
     longint window_base[$];  // address windows the block may write
     longint window_size[$];
@@ -311,6 +314,11 @@ package kfs_tb_pkg;
     kfs_axi_beat_t w_held;
     bit b_presented = 0;
     bit reset_just_released = 1;
+
+    // Response with no burst behind it, offered from the cycle rst_n rises to the
+    // first cycle after the internal reset releases
+    bit reset_offer = 0;
+    longint reset_offers = 0;
 
     function new(virtual kfs_axi_if axi_vif, bit [63:0] seed);
       vif = axi_vif;
@@ -377,7 +385,7 @@ package kfs_tb_pkg;
                      ));
           if (!error_burst) memory[(burst.address>>4)+i] = beat.data;
         end
-        response.due = cycle + 1 + rng.below(max_latency + 1);
+        response.due = cycle + 1 + min_latency + rng.below(max_latency - min_latency + 1);
         if (response.due <= last_due) response.due = last_due + 1;
         last_due = response.due;
         response.id = burst.id;
@@ -409,15 +417,16 @@ package kfs_tb_pkg;
           vif.wready  = 0;
           vif.bvalid  = 0;
         end else begin
-          vif.awready = !rng.chance(ready_low_percent);
-          vif.wready  = !rng.chance(ready_low_percent);
+          vif.awready = !rng.chance(ready_low_percent) && !stalled;
+          vif.wready  = !rng.chance(ready_low_percent) && !stalled;
           if (!b_presented && responses.size() > 0 && responses[0].due <= cycle) begin
             b_presented = 1;
             vif.bvalid  = 1;
             vif.bid     = responses[0].id;
             vif.bresp   = responses[0].resp;
           end else if (!b_presented) begin
-            vif.bvalid = 0;
+            vif.bvalid = reset_offer;
+            vif.bresp  = 2'b00;
           end
         end
 
@@ -431,6 +440,14 @@ package kfs_tb_pkg;
       kfs_axi_burst_t aw;
       kfs_axi_beat_t  w;
 
+      if (reset_offer && vif.rst_n === 1'b1 && vif.bready !== 1'b0)
+        tb_error($sformatf("AXI BREADY %b with a response offered %s", vif.bready,
+                           vif.rst_sync_n === 1'b1 ? "in the first cycle after reset" :
+                           "during the internal reset"));
+      if (reset_offer && vif.rst_n === 1'b1 && vif.rst_sync_n === 1'b1) begin
+        reset_offer = 0;
+        reset_offers++;
+      end
       if (vif.rst_n !== 1'b1 || vif.rst_sync_n !== 1'b1) begin
         if (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0)
           tb_error($sformatf("AXI AWVALID %b WVALID %b during reset", vif.awvalid, vif.wvalid));

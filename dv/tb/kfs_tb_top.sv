@@ -156,6 +156,13 @@ module kfs_tb_top
   // Scenario resets, cycle and length
   longint reset_at[$];
   longint reset_length[$];
+  string reset_access[$];  // access after each reset: rise, release or none
+  bit reset_response = 0;  // AXI response offered after each reset
+
+  // AXI stall windows, cycle and length
+  longint stall_at[$];
+  longint stall_length[$];
+  int unsigned expected_peak = 0;
 
   // PIN DEFAULTS
   task automatic drive_idle_adc();
@@ -231,6 +238,7 @@ module kfs_tb_top
     logic [APB_DATA_W-1:0] data;
     logic [APB_DATA_W-1:0] mask;
     bit                    error;
+    logic [3:0]            strobe;
     string                 text;
   } apb_line_t;
 
@@ -268,11 +276,17 @@ module kfs_tb_top
           end
           line.mask = value[APB_DATA_W-1:0];
         end
-        if (words.size() == (line.write ? 5 : 6)) begin
-          if (words[words.size()-1] != "E") tb_error({path, ": unknown field: ", line.text});
-          line.error = 1;
-        end else if (words.size() > (line.write ? 5 : 6)) begin
-          tb_error({path, ": too many fields: ", line.text});
+        // Trailing fields: E for an expected PSLVERR, S<hex> for the write strobes
+        line.strobe = 4'hF;
+        for (int i = line.write ? 4 : 5; i < words.size(); i++) begin
+          if (words[i] == "E") begin
+            line.error = 1;
+          end else if (line.write && words[i].len() == 2 && words[i][0] == "S"
+                       && parse_hex(words[i].substr(1, 1), value)) begin
+            line.strobe = value[3:0];
+          end else begin
+            tb_error({path, ": unknown field: ", line.text});
+          end
         end
         lines.push_back(line);
       end else begin
@@ -304,7 +318,9 @@ module kfs_tb_top
         apb.release_bus();
         return;
       end
+      apb.write_strobe = lines[i].strobe;
       apb.transfer(lines[i].write, lines[i].address, lines[i].data, rdata, slverr, timed_out);
+      apb.write_strobe = 4'hF;
       apb.release_bus();
       apb.scenario_completions++;
       apb_lines_played++;
@@ -352,20 +368,60 @@ module kfs_tb_top
   // with the block, and the memory is cleared so that no stale line can pass
   // for a record written after the reset.
   task automatic play_resets();
+    longint rise;
     foreach (reset_at[i]) begin
+      string access = i < reset_access.size() ? reset_access[i] : "none";
       while (pins_if.cycle < reset_at[i] && !run_over) @(negedge clk);
       if (run_over) return;
+      // The bus is taken first, so no host access is in flight when the reset ends
+      if (access != "none") apb.acquire();
       tb_note($sformatf("reset asserted at cycle %0d for %0d cycles", pins_if.cycle, reset_length[i]
               ));
       host_enabled  = 0;
       pins_if.rst_n = 1'b0;
       repeat (reset_length[i]) @(negedge clk);
+      if (reset_response) begin
+        axi.reset_offer = 1;
+        axi_if.bvalid   = 1'b1;
+        axi_if.bresp    = 2'b00;
+      end
       pins_if.rst_n = 1'b1;
+      rise = pins_if.cycle;
       host.restart();
       axi.memory.delete();
       for (int r = 0; r < RINGS; r++) scoreboard.header_drops[r] = 0;
+
+      // rst_n high from cycle R: internal release in R+2, so an access
+      // started in R or R+2 completes in R+3
+      if (access == "rise") begin
+        probe_write_read("access in the first cycle after rst_n rises", probe_address(),
+                         32'h5A5A_3000, rise + 3, rise + 3);
+      end else if (access == "release") begin
+        while (pins_if.rst_sync_n !== 1'b1) @(negedge clk);
+        if (pins_if.cycle != rise + 2)
+          tb_error($sformatf("internal reset released in cycle %0d, rst_n rose in cycle %0d",
+                             pins_if.cycle, rise));
+        probe_write_read("access in the first cycle after the internal reset releases",
+                         probe_address(), 32'h5A5A_4000, rise + 3, rise + 3);
+      end else if (access != "none") begin
+        tb_error({"tb.cfg: unknown reset_access ", access});
+      end
+      if (access != "none") apb.release_bus();
       while (pins_if.rst_sync_n !== 1'b1) @(negedge clk);
       host_enabled = 1;
+    end
+  endtask
+
+  // AXI STALLS FROM THE SCENARIO
+  task automatic play_stalls();
+    foreach (stall_at[i]) begin
+      while (pins_if.cycle < stall_at[i] && !run_over) @(negedge clk);
+      if (run_over) return;
+      tb_note($sformatf("AWREADY and WREADY held low from cycle %0d for %0d cycles",
+                        pins_if.cycle, stall_length[i]));
+      axi.stalled = 1;
+      repeat (stall_length[i]) @(negedge clk);
+      axi.stalled = 0;
     end
   endtask
 
@@ -444,6 +500,27 @@ module kfs_tb_top
       sk_evaluated_channels += CHANNELS_PER_CYCLE;
       for (int i = 0; i < CHANNELS_PER_CYCLE; i++)
       if (dut.sk_integrator_release.channel[i].flagged === 1'b1) sk_flagged_channels++;
+    end
+  end
+
+  // STOP AGAINST AN OPEN FILTERBANK RECORD
+  // Counts stop pulses that find a filterbank record between its first beat and
+  // its end at the DMA input, so a case can require the overlap it is built for.
+  bit     filterbank_open = 0;
+  longint stops_filterbank_open = 0;
+  longint expected_stops_filterbank_open = 0;
+
+  always @(posedge sample) begin
+    if (pins_if.rst_sync_n !== 1'b1) begin
+      filterbank_open = 0;
+    end else begin
+      if (dut.ctrl_ingress_stop === 1'b1 && filterbank_open) stops_filterbank_open++;
+      if (dut.filterbank_dma_ctrl.abort === 1'b1
+          || (dut.filterbank_dma_ctrl.valid === 1'b1 && dut.filterbank_dma_ctrl.record_end === 1'b1))
+        filterbank_open = 0;
+      else if (dut.filterbank_dma_ctrl.valid === 1'b1
+               && dut.filterbank_dma_ctrl.record_start === 1'b1)
+        filterbank_open = 1;
     end
   end
 
@@ -583,6 +660,11 @@ module kfs_tb_top
     axi = new(axi_if, seed ^ 64'h5EED_0002);
     axi.ready_low_percent = int'(config_file.get_int("axi_ready_low_percent", 40));
     axi.max_latency = int'(config_file.get_int("axi_max_latency", 768));
+    axi.min_latency = int'(config_file.get_int("axi_min_latency", 0));
+    if (axi.min_latency > axi.max_latency) tb_error("tb.cfg: axi_min_latency above axi_max_latency");
+    expected_peak = int'(config_file.get_int("axi_expect_peak", 0));
+    expected_stops_filterbank_open = config_file.get_int("expect_stops_filterbank_open", 0);
+    reset_response = config_file.get_int("axi_reset_response", 0) != 0;
     value = config_file.get_int("axi_error_burst", -1);
     if (value >= 0) axi.error_bursts.push_back(value);
     scoreboard = new();
@@ -619,6 +701,24 @@ module kfs_tb_top
         reset_length.push_back(length);
       end
     end
+    if (config_file.has("reset_access")) begin
+      text = config_file.get_string("reset_access", "");
+      for (int i = 0; i < text.len(); i++) if (text[i] == ",") text[i] = " ";
+      split_words(text, parts);
+      foreach (parts[i]) reset_access.push_back(parts[i]);
+    end
+    if (config_file.has("axi_stall")) begin
+      text = config_file.get_string("axi_stall", "");
+      for (int i = 0; i < text.len(); i++) if (text[i] == "," || text[i] == ":") text[i] = " ";
+      split_words(text, parts);
+      for (int i = 0; i + 1 < parts.size(); i += 2) begin
+        longint length;
+        if (!parse_number(parts[i], value) || !parse_number(parts[i+1], length))
+          tb_error("tb.cfg: bad axi_stall");
+        stall_at.push_back(value);
+        stall_length.push_back(length);
+      end
+    end
     if ($value$plusargs("diode_log=%s", dump_path)) diode_fd = $fopen(dump_path, "w");
     if ($value$plusargs("stokes_dump=%s", dump_path)) stokes_fd = $fopen(dump_path, "w");
     if ($value$plusargs("separate_dump=%s", dump_path)) separate_fd = $fopen(dump_path, "w");
@@ -647,6 +747,7 @@ module kfs_tb_top
       play_pps();
       play_apb();
       play_resets();
+      play_stalls();
       run_host();
       run_watchdog();
     join_none
@@ -666,6 +767,15 @@ module kfs_tb_top
     repeat (2 * poll_interval) @(negedge clk);
     host.poll(pins_if.cycle);
     check_drops();
+    if (axi.outstanding_peak < expected_peak)
+      tb_error($sformatf("AXI peak of %0d bursts outstanding, the case needs %0d",
+                         axi.outstanding_peak, expected_peak));
+    if (stops_filterbank_open < expected_stops_filterbank_open)
+      tb_error($sformatf("%0d stops found a filterbank record open, the case needs %0d",
+                         stops_filterbank_open, expected_stops_filterbank_open));
+    if (reset_response && axi.reset_offers != reset_at.size())
+      tb_error($sformatf("%0d responses offered after %0d resets", axi.reset_offers,
+                         reset_at.size()));
     finish_test();
   end
 

@@ -17,6 +17,28 @@ def burst_times(item):
     return times + [item['end_cycle'] + 4]
 
 
+def fifo_words(ring, points):
+    return max(5 * points // 128, 64) if ring == 0 else max(points // 128, 128)
+
+
+def stall_fate(item, ring, words, stalls, publish):
+    """'abort' when an AXI stall certainly overflows the record's FIFO, 'unsure' when
+    it comes between the record's first beat and its publication, None otherwise."""
+    fate = None
+    for begin, length in stalls:
+        end = begin + length
+        span = max(1, item['end_cycle'] - item['start_cycle'])
+        inside = item['start_cycle'] + 600 <= begin and end <= item['end_cycle'] - 600
+        # ring 0 payloads arrive as 16 evenly spread dumps, so words scale with time
+        if ring == 0 and inside:
+            points = len(item['payload']) // 9
+            if (words - 8) * length // span >= 2 * fifo_words(ring, points):
+                return 'abort'
+        if item['start_cycle'] - 600 <= end and begin <= publish + 600:
+            fate = 'unsure'
+    return fate
+
+
 def error_time(streams, burst_index):
     if burst_index is None or burst_index < 0:
         return None
@@ -35,13 +57,29 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
     if policy.startswith('hold_until_cycle'):
         hold = int(policy.split()[1])
     margin = 2 * latency + 3000
+    stalls = host.get('axi_stall', [])
     drops = 0
     unknown = False
     used = 0
     out = []
+    before_reset = True
     for item in stream:
         if reset_at is not None and item['start_cycle'] < reset_at + 1000:
+            if not host.get('list_before_reset') or item['kind'] == 'abort' \
+                    or item['start_cycle'] >= reset_at:
+                continue
+            # published or abandoned depending on the bus, and the reset clears the drop counter
+            header = dict(item['header'])
+            header['drop_count'] = 0
+            out.append({'first_spectrum': item['first_spectrum'], 'flag': 'may',
+                        'data': records.make_record(ring, header, item['payload']),
+                        'run': item.get('run', 0)})
             continue
+        if reset_at is not None and before_reset:
+            before_reset = False
+            drops = 0
+            unknown = False
+            used = 0
         if item['kind'] == 'abort':
             drops += 1
             if dropped is not None:
@@ -65,6 +103,14 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
                 certain = False
         if error_at is not None and item['start_cycle'] <= error_at + margin \
                 and publish >= error_at - margin:
+            certain = False
+        fate = stall_fate(item, ring, words, stalls, publish)
+        if fate == 'abort' and admitted:
+            drops += 1
+            if dropped is not None:
+                dropped[ring] += 1
+            continue
+        if fate == 'unsure':
             certain = False
         if certain and not admitted:
             drops += 1

@@ -190,6 +190,14 @@ def histogram_reads(cycle, counts):
     return entries
 
 
+def access_flags(error=False, strobe=None):
+    """Trailing fields of a timeline access: E expects PSLVERR, S<hex> sets PSTRB."""
+    flags = ('E',) if error else ()
+    if strobe is not None and strobe != 0xF:
+        flags += ('S%X' % strobe,)
+    return flags
+
+
 def is_start(addr, data):
     return addr == REGISTERS['CONTROL'] and (data >> CONTROL_BITS['start']) & 1
 
@@ -203,7 +211,7 @@ def access_wait(entry):
 
 def entries_for(cycle, what, args, fields):
     if what == 'W':
-        return [(cycle, 'W', address(args[0]), args[1])]
+        return [(cycle, 'W', address(args[0]), args[1]) + tuple(args[2:])]
     if what == 'R':
         return [(cycle, 'R', address(args[0])) + tuple(args[1:])]
     if what == 'stop':

@@ -29,6 +29,7 @@ class Scenario:
         self.shadow = dict(regs.RESET_CFG)
         self.fb_entries = {}
         self.histogram_reads = []
+        self.testbench = {}
 
     # SIZE AND SEED
     def size(self, log2_points):
@@ -74,12 +75,14 @@ class Scenario:
                                      run=run))
 
     # REGISTER TIMELINE
-    def write(self, cycle, name_or_addr, data):
+    def write(self, cycle, name_or_addr, data, error=False, strobe=None):
+        """A write; error=True expects PSLVERR, strobe sets PSTRB (all ones otherwise)."""
         addr = regs.address(name_or_addr)
-        self.timeline.append((cycle, 'W', addr, data))
+        self.timeline.append((cycle, 'W', addr, data) + regs.access_flags(error, strobe))
 
-    def read(self, cycle, name_or_addr, expected, mask=0xFFFFFFFF):
-        self.timeline.append((cycle, 'R', regs.address(name_or_addr), expected, mask))
+    def read(self, cycle, name_or_addr, expected, mask=0xFFFFFFFF, error=False):
+        self.timeline.append((cycle, 'R', regs.address(name_or_addr), expected, mask)
+                             + regs.access_flags(error))
 
     def configure(self, cycle, **fields):
         """Shadow register writes by kfs_cfg_t field name."""
@@ -114,7 +117,14 @@ class Scenario:
     def at_spectrum(self, spectrum, offset, kind, *args, **fields):
         """Timeline entry placed offset cycles after the pin beat of sample 0 of a
         spectrum of run fields['run'] (default the first run). kind is 'W', 'R',
-        'stop', 'arm' (args: spectrum A) or 'configure'."""
+        'stop', 'arm' (args: spectrum A) or 'configure'. 'W' and 'R' take the
+        fields of write and read, and error=True expects PSLVERR."""
+        if kind in ('W', 'R'):
+            fields = dict(fields)
+            flags = regs.access_flags(fields.pop('error', False), fields.pop('strobe', None))
+            if kind == 'R' and len(args) == 2:
+                args = tuple(args) + (0xFFFFFFFF,)
+            args = tuple(args) + flags
         if kind in ('arm', 'configure'):
             # shadow values are tracked in timeline order
             fields = dict(fields)
@@ -132,8 +142,17 @@ class Scenario:
     def pps(self, cycle):
         self.pps_cycles.append(cycle)
 
-    def reset(self, cycle, length=16):
+    def reset(self, cycle, length=16, access=None):
+        """access: 'rise' or 'release' puts one APB write and read-back in the first
+        cycle after rst_n rises or after the internal reset releases."""
         self.resets.append((cycle, length))
+        accesses = self.testbench.get('reset_access', '').split(',') if self.resets[1:] else []
+        self.testbench['reset_access'] = ','.join(accesses + [access or 'none'])
+
+    def reset_response(self):
+        """The AXI slave offers a write response from the cycle rst_n rises to the
+        first cycle after the internal reset, which the block must not take."""
+        self.testbench['axi_reset_response'] = 1
 
     # HOST AND AXI
     def ring(self, ring, base=None, size=None, tail_policy=None):
@@ -144,17 +163,39 @@ class Scenario:
         if tail_policy is not None:
             self.host['tail_policy'] = tail_policy
 
+    def list_records_before_reset(self):
+        """Lists the records of the runs before the last reset as may, so that a
+        case can reset with records on the bus."""
+        self.host['list_before_reset'] = True
+
     def disable_rings(self):
         """Leaves both rings disabled, for runs that only feed the monitors."""
         self.host['rings_enabled'] = False
 
-    def axi_slave(self, ready_low_percent=None, max_latency=None, error_burst=None):
+    def axi_slave(self, ready_low_percent=None, max_latency=None, error_burst=None,
+                  min_latency=None, expect_peak=None):
+        """Responses come min_latency to max_latency cycles after a burst's last beat.
+        expect_peak fails the run unless that many bursts were outstanding at once."""
         if ready_low_percent is not None:
             self.axi['ready_low_percent'] = ready_low_percent
         if max_latency is not None:
             self.axi['max_latency'] = max_latency
         if error_burst is not None:
             self.axi['error_burst'] = error_burst
+        if min_latency is not None:
+            self.testbench['axi_min_latency'] = min_latency
+        if expect_peak is not None:
+            self.testbench['axi_expect_peak'] = expect_peak
+
+    def axi_stall(self, spectrum, offset, length):
+        """Holds AWREADY and WREADY low for length cycles from offset cycles after
+        the pin beat of sample 0 of a spectrum of the first run."""
+        self.host.setdefault('axi_stall', []).append((spectrum, offset, length))
+
+    def expect_stops_filterbank_open(self, count):
+        """Fails the run unless count stop pulses find a filterbank record open at
+        the DMA input."""
+        self.testbench['expect_stops_filterbank_open'] = count
 
     def run(self, cycles):
         self.run_cycles = cycles
@@ -174,6 +215,7 @@ class Scenario:
             'fb_table': dict(self.fb_entries),
             'setup_cycles': self.setup_cycles,
             'histogram_reads': list(self.histogram_reads),
+            'testbench': dict(self.testbench),
         }
 
 
