@@ -2,6 +2,7 @@
 """Measures the stated targets on the RTL through the testbench monitors."""
 import argparse
 import os
+import re
 import subprocess
 import sys
 
@@ -231,6 +232,30 @@ def x_only(binary, outdir, log2_points, spectra):
     return 10 * np.log10(max(y_power, 1e-30) / x_power), len(frames)
 
 
+def no_drop(binary, outdir, log2_points):
+    """Plays the full-rate case and reads its scoreboard and drop counters."""
+    name = 'full_rate_full_size' if log2_points == 17 else 'full_rate'
+    os.makedirs(outdir, exist_ok=True)
+    with open(os.path.join(outdir, 'gen.log'), 'w') as log:
+        if subprocess.call([sys.executable, os.path.join(ROOT, 'dv', 'model', 'gen_case.py'), name,
+                            outdir], stdout=log, stderr=subprocess.STDOUT) != 0:
+            raise RuntimeError('generator failed for %s' % name)
+    case = scenario.load(name)
+    if case['log2_points'] != log2_points:
+        raise RuntimeError('%s is a case for LOG2_POINTS %d' % (name, case['log2_points']))
+    text = simulate(binary, outdir, case['seed'], [])
+    counters = {m.group(1): int(m.group(2))
+                for m in re.finditer(r'^counter (\w+) = (\d+)$', text, re.MULTILINE)}
+    rings = {int(m.group(1)): [int(m.group(k)) for k in (2, 3, 4)]
+             for m in re.finditer(r'^ring ([01]): (\d+) expected, (\d+) published, (\d+) matched',
+                                  text, re.MULTILINE)}
+    peak = re.search(r'peak (\d+) outstanding', text)
+    if len(rings) != 2 or 'STAT_DROPPED0' not in counters or 'STAT_DROPPED1' not in counters \
+            or peak is None:
+        raise RuntimeError('no scoreboard summary or drop counters in %s/sim.log' % outdir)
+    return name, rings, counters['STAT_DROPPED0'], counters['STAT_DROPPED1'], int(peak.group(1))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--log2-points', type=int, default=17)
@@ -283,6 +308,22 @@ def main():
     except RuntimeError as error:
         misses += 1
         print('X-only: FAIL (%s)' % error)
+
+    try:
+        name, rings, dropped0, dropped1, peak = no_drop(binary, os.path.join(out, 'no_drop'), size)
+        integrations = rings[0][2]
+        ok = (dropped0 == 0 and dropped1 == 0 and integrations >= 3
+              and all(rings[r][0] == rings[r][1] == rings[r][2] for r in (0, 1)))
+        misses += not ok
+        print('full rate (%s: filterbank C = 1, S = 1, 8 bits, L = 64, ready low 40%%, responses '
+              'up to 768 cycles late): ring 0 %d of %d records matched, ring 1 %d of %d, '
+              'dropped %d and %d, peak %d bursts outstanding, requirement no drop over three '
+              'integrations: %s'
+              % (name, rings[0][2], rings[0][0], rings[1][2], rings[1][0], dropped0, dropped1,
+                 peak, 'PASS' if ok else 'FAIL'))
+    except RuntimeError as error:
+        misses += 1
+        print('full rate: FAIL (%s)' % error)
 
     for log in SIMULATION_FAILURES:
         misses += 1

@@ -22,7 +22,7 @@ cases=(
   full_rate
 )
 # Cases at full size run from dv/tb/run_full.sh
-full_size=(full_size)
+full_size=(full_size full_rate_full_size)
 for file in dv/tests/cases/*.py; do
   [ -f "$file" ] || continue
   name=$(basename "$file" .py)
