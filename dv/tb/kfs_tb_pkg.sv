@@ -385,7 +385,7 @@ package kfs_tb_pkg;
                      ));
           if (!error_burst) memory[(burst.address>>4)+i] = beat.data;
         end
-        response.due = cycle + 1 + min_latency + rng.below(max_latency - min_latency + 1);
+        response.due = cycle + 1 + longint'(min_latency) + rng.below(max_latency - min_latency + 1);
         if (response.due <= last_due) response.due = last_due + 1;
         last_due = response.due;
         response.id = burst.id;
@@ -441,9 +441,12 @@ package kfs_tb_pkg;
       kfs_axi_beat_t  w;
 
       if (reset_offer && vif.rst_n === 1'b1 && vif.bready !== 1'b0)
-        tb_error($sformatf("AXI BREADY %b with a response offered %s", vif.bready,
-                           vif.rst_sync_n === 1'b1 ? "in the first cycle after reset" :
-                           "during the internal reset"));
+        tb_error($sformatf(
+                 "AXI BREADY %b with a response offered %s",
+                 vif.bready,
+                 vif.rst_sync_n === 1'b1 ? "in the first cycle after reset" :
+                           "during the internal reset"
+                 ));
       if (reset_offer && vif.rst_n === 1'b1 && vif.rst_sync_n === 1'b1) begin
         reset_offer = 0;
         reset_offers++;

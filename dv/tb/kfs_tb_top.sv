@@ -281,8 +281,9 @@ module kfs_tb_top
         for (int i = line.write ? 4 : 5; i < words.size(); i++) begin
           if (words[i] == "E") begin
             line.error = 1;
-          end else if (line.write && words[i].len() == 2 && words[i][0] == "S"
-                       && parse_hex(words[i].substr(1, 1), value)) begin
+          end else if (line.write && words[i].len() == 2 && words[i][0] == "S" && parse_hex(
+                  words[i].substr(1, 1), value
+              )) begin
             line.strobe = value[3:0];
           end else begin
             tb_error({path, ": unknown field: ", line.text});
@@ -399,8 +400,10 @@ module kfs_tb_top
       end else if (access == "release") begin
         while (pins_if.rst_sync_n !== 1'b1) @(negedge clk);
         if (pins_if.cycle != rise + 2)
-          tb_error($sformatf("internal reset released in cycle %0d, rst_n rose in cycle %0d",
-                             pins_if.cycle, rise));
+          tb_error(
+              $sformatf(
+              "internal reset released in cycle %0d, rst_n rose in cycle %0d", pins_if.cycle, rise
+              ));
         probe_write_read("access in the first cycle after the internal reset releases",
                          probe_address(), 32'h5A5A_4000, rise + 3, rise + 3);
       end else if (access != "none") begin
@@ -417,8 +420,11 @@ module kfs_tb_top
     foreach (stall_at[i]) begin
       while (pins_if.cycle < stall_at[i] && !run_over) @(negedge clk);
       if (run_over) return;
-      tb_note($sformatf("AWREADY and WREADY held low from cycle %0d for %0d cycles",
-                        pins_if.cycle, stall_length[i]));
+      tb_note($sformatf(
+              "AWREADY and WREADY held low from cycle %0d for %0d cycles",
+              pins_if.cycle,
+              stall_length[i]
+              ));
       axi.stalled = 1;
       repeat (stall_length[i]) @(negedge clk);
       axi.stalled = 0;
@@ -515,12 +521,11 @@ module kfs_tb_top
       filterbank_open = 0;
     end else begin
       if (dut.ctrl_ingress_stop === 1'b1 && filterbank_open) stops_filterbank_open++;
-      if (dut.filterbank_dma_ctrl.abort === 1'b1
-          || (dut.filterbank_dma_ctrl.valid === 1'b1 && dut.filterbank_dma_ctrl.record_end === 1'b1))
-        filterbank_open = 0;
-      else if (dut.filterbank_dma_ctrl.valid === 1'b1
-               && dut.filterbank_dma_ctrl.record_start === 1'b1)
-        filterbank_open = 1;
+      if (dut.filterbank_dma_ctrl.abort === 1'b1) filterbank_open = 0;
+      else if (dut.filterbank_dma_ctrl.valid === 1'b1) begin
+        if (dut.filterbank_dma_ctrl.record_end === 1'b1) filterbank_open = 0;
+        else if (dut.filterbank_dma_ctrl.record_start === 1'b1) filterbank_open = 1;
+      end
     end
   end
 
@@ -661,7 +666,8 @@ module kfs_tb_top
     axi.ready_low_percent = int'(config_file.get_int("axi_ready_low_percent", 40));
     axi.max_latency = int'(config_file.get_int("axi_max_latency", 768));
     axi.min_latency = int'(config_file.get_int("axi_min_latency", 0));
-    if (axi.min_latency > axi.max_latency) tb_error("tb.cfg: axi_min_latency above axi_max_latency");
+    if (axi.min_latency > axi.max_latency)
+      tb_error("tb.cfg: axi_min_latency above axi_max_latency");
     expected_peak = int'(config_file.get_int("axi_expect_peak", 0));
     expected_stops_filterbank_open = config_file.get_int("expect_stops_filterbank_open", 0);
     reset_response = config_file.get_int("axi_reset_response", 0) != 0;
@@ -768,14 +774,20 @@ module kfs_tb_top
     host.poll(pins_if.cycle);
     check_drops();
     if (axi.outstanding_peak < expected_peak)
-      tb_error($sformatf("AXI peak of %0d bursts outstanding, the case needs %0d",
-                         axi.outstanding_peak, expected_peak));
+      tb_error($sformatf(
+               "AXI peak of %0d bursts outstanding, the case needs %0d",
+               axi.outstanding_peak,
+               expected_peak
+               ));
     if (stops_filterbank_open < expected_stops_filterbank_open)
-      tb_error($sformatf("%0d stops found a filterbank record open, the case needs %0d",
-                         stops_filterbank_open, expected_stops_filterbank_open));
+      tb_error($sformatf(
+               "%0d stops found a filterbank record open, the case needs %0d",
+               stops_filterbank_open,
+               expected_stops_filterbank_open
+               ));
     if (reset_response && axi.reset_offers != reset_at.size())
-      tb_error($sformatf("%0d responses offered after %0d resets", axi.reset_offers,
-                         reset_at.size()));
+      tb_error($sformatf("%0d responses offered after %0d resets", axi.reset_offers, reset_at.size()
+               ));
     finish_test();
   end
 

@@ -117,7 +117,8 @@ def run_case(case):
         host['tail_policy'] = 'hold_until_cycle %d' % (int(host['tail_policy'].split()[1])
                                                       + plan.offset)
     if host.get('axi_stall'):
-        host['axi_stall'] = [(plan.runs[0]['start'] + spectrum * sizes.frame_cycles + offset, length)
+        first = plan.runs[0]['start']
+        host['axi_stall'] = [(first + spectrum * sizes.frame_cycles + offset, length)
                              for spectrum, offset, length in host['axi_stall']]
     latency = case['axi']['max_latency']
     error_at = dma.error_time(streams, case['axi'].get('error_burst'))
