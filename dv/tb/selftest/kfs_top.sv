@@ -92,7 +92,11 @@ module kfs_top
   kfs_channels_t        separate_stokes_x;
   kfs_channels_t        separate_stokes_y;
   kfs_release_t         sk_integrator_release;
+  kfs_record_ctrl_t     filterbank_dma_ctrl;
+  logic                 ctrl_ingress_stop;
   assign sk_integrator_release = '0;
+  assign filterbank_dma_ctrl   = '0;
+  assign ctrl_ingress_stop     = 1'b0;
   assign stokes_sk_frame       = '0;
   assign stokes_sk_data        = '0;
   assign separate_stokes_frame = '0;
