@@ -7,10 +7,10 @@ def scenario(p):
     p.start(100)
 
     # Filterbank record 20 holds spectra 83 to 86, and its payload leaves while
-    # spectrum 86 passes the filterbank, about 2.4 spectra after its pins. The
-    # stop is written during that payload, so record 20 must complete, and the
-    # partial sum of spectra 87 and 88 never reaches the DMA.
-    p.at_spectrum(88, 100, 'stop')
+    # spectrum 86 passes the filterbank, 2.7 spectra after its pins. The stop is
+    # written near the middle of that payload, so record 20 must complete, and
+    # the partial sum of spectra 87 to 89 never reaches the DMA.
+    p.at_spectrum(89, 20, 'stop')
     p.expect_stops_filterbank_open(1)
 
     # a second run sums from its own restart spectrum
