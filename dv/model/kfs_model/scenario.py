@@ -146,8 +146,8 @@ class Scenario:
         """access: 'rise' or 'release' puts one APB write and read-back in the first
         cycle after rst_n rises or after the internal reset releases."""
         self.resets.append((cycle, length))
-        accesses = self.testbench.get('reset_access', '').split(',') if self.resets[1:] else []
-        self.testbench['reset_access'] = ','.join(accesses + [access or 'none'])
+        earlier = self.testbench.get('reset_access')
+        self.testbench['reset_access'] = ','.join(filter(None, [earlier, access or 'none']))
 
     def reset_response(self):
         """The AXI slave offers a write response from the cycle rst_n rises to the
