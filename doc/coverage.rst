@@ -12,9 +12,11 @@ Method
 ------
 
 The flow copies the source tree to ``build/coverage/tree`` and runs there every
-test of ``dv/tests/suite.txt`` that builds RTL, which is every test except the
-reference model's own. The copy gives one consistent snapshot and keeps the
-coverage builds apart from the ordinary ones in ``build/``.
+test of ``dv/tests/suite.txt``, with the same runner and the same pass, fail and
+known-issue report as ``make test``. This run is the only run of the suite in
+``make ci``. The copy gives one consistent snapshot and keeps the coverage
+builds apart from the ordinary ones in ``build/``. Every test except the
+reference model's own builds RTL and must write coverage data.
 
 - Every test script reads ``COVERAGE_DIR``. When it is set, the Verilator build
   adds ``--coverage-line --coverage-user`` and each simulation writes its

@@ -8,7 +8,8 @@ formal/run.sh >build/formal.log 2>&1 &
 formal_pid=$!
 
 status=0
-for target in lint elab test coverage mutants; do
+# make coverage runs the test suite, so the suite runs once
+for target in lint elab coverage mutants; do
   echo "== make ${target}"
   start=$(date +%s)
   if ! make --no-print-directory "${target}"; then

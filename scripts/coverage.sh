@@ -8,8 +8,14 @@ data=$out/data
 line_goal=${COVERAGE_LINE_GOAL:-90}
 branch_goal=${COVERAGE_BRANCH_GOAL:-90}
 
-# Every test that builds RTL, unless TESTS names a subset
-tests=${TESTS:-$(awk '!/^#/ && NF >= 3 && $3 != "python3" {printf "%s ", $1}' dv/tests/suite.txt)}
+# The whole suite runs once, with coverage, and reports every test as make test
+# does. Only the tests that build RTL must write coverage data.
+suite=${TESTS:-$(awk '!/^#/ && NF >= 3 {printf "%s ", $1}' dv/tests/suite.txt)}
+rtl_tests=$(awk -v names=" ${suite} " '!/^#/ && NF >= 3 && $3 != "python3" && index(names, " " $1 " ") {printf "%s ", $1}' dv/tests/suite.txt)
+if [[ -z ${rtl_tests} ]]; then
+  echo "FAIL coverage: no test that builds RTL is selected"
+  exit 1
+fi
 
 # SUITE RUN
 # Other work shares build/ and the source tree, so the suite runs on a snapshot
@@ -19,7 +25,7 @@ if [[ -z ${COVERAGE_REPORT_ONLY:-} ]]; then
   rm -rf "${data}"
   mkdir -p "${data}" "${tree}"
   rsync -a --delete --exclude /build --exclude /.git ./ "${tree}/"
-  (cd "${tree}" && COVERAGE_DIR=${data} TESTS="${tests}" scripts/run_tests.sh) | tee "${out}/tests.log"
+  (cd "${tree}" && COVERAGE_DIR=${data} TESTS="${suite}" scripts/run_tests.sh) | tee "${out}/tests.log"
   suite_status=${PIPESTATUS[0]}
   echo "${suite_status}" >"${out}/suite_status"
 elif ! suite_status=$(cat "${out}/suite_status" 2>/dev/null); then
@@ -45,7 +51,7 @@ verilator_coverage --write-info "${out}/merged.info" "${out}/merged.dat" >/dev/n
 
 # REPORT
 python3 - "${tree}" "${out}/merged.dat" dv/coverage/exclusions.txt dv/tb/kfs_cover.sv \
-  "${line_goal}" "${branch_goal}" "${data}" "${tests}" <<'EOF' | tee "${out}/report.txt"
+  "${line_goal}" "${branch_goal}" "${data}" "${rtl_tests}" <<'EOF' | tee "${out}/report.txt"
 import collections
 import os
 import re
