@@ -51,14 +51,15 @@ findings and their tests. `sw/kfs_regs.h` is the register header for software.
 ## Build and test
 
 The test command is `make ci`. It runs the targets below, with the formal jobs
-beside the others.
+beside the others. The suite runs once, inside `make coverage`, which reports
+every test as `make test` does. `make test` runs the same suite without
+coverage, for use during development.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17 |
+| `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17, and Verible formatting of every SystemVerilog file under `rtl/` and `dv/` |
 | `make elab` | Yosys reads the design at 10 and 17 and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every test of `dv/tests/suite.txt`: the model's own tests, each unit test, and the top-level suite at 2^10 |
-| `make coverage` | the same suite with Verilator line coverage, merged, with exclusions and cover points |
+| `make coverage` | every test of `dv/tests/suite.txt` (the model's own tests, each unit test, and the top-level suite at 2^10), built with Verilator coverage, then the merged figures, exclusions and cover points |
 | `make formal` | the SymbiYosys jobs in `formal/` (shadow-register commit, DMA outstanding writes and record atomicity) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against the tests named in it |
 
