@@ -234,7 +234,13 @@ A record is published when the response to its last header burst returns
 OKAY. Every earlier response of the record has returned OKAY by then, because
 any error response starts recovery first. On publication head moves to the
 record's end and ``dma_ctrl_published_event[r]`` pulses once. Records of a ring
-publish in order. Responses are OKAY (0) or EXOKAY (1) for success, and SLVERR
+publish in order.
+
+An aborted record keeps its slot until the publish pointer passes it, and the
+pointer passes one aborted slot per cycle without a publication. Aborted
+records without any burst can therefore still be ahead of a record whose last
+response arrives. A publication takes the oldest issued slot that is not
+aborted and frees the aborted slots before it in the same cycle. Responses are OKAY (0) or EXOKAY (1) for success, and SLVERR
 (2) or DECERR (3) for an error.
 
 AXI error
@@ -336,29 +342,10 @@ The ``axi_error`` load exceeds what the bus carries, so that 32 bursts are
 outstanding when the errors are injected, and most of its drops are FIFO
 overflows.
 
-The formal harness (``formal/dma``) runs SymbiYosys with the ``abc bmc3``
-engine at LOG2_POINTS 10, with 4 KB rings, free sources and a bus model that
-answers only bursts whose last beat it has taken. It checks outstanding-write
-tracking (never more than 32 bursts, and the internal count never below the
-bus count) and record atomicity (head moves only after an OKAY response or at
-a ring start, stays 16-byte aligned and inside the ring, and a publication
-event always follows an OKAY response), plus AW stability, the 4 KB rule and
-the valids during reset. The same rules are concurrent assertions in the
-checker. Every proof is bounded:
-
-==========  ====================================================  ===========
-Task        Environment                                           Depth
-==========  ====================================================  ===========
-``bmc``     free sources on both rings, free ready and responses  28 cycles
-``narrow``  ring 0 idle, bus always ready, ring 1 records of 144  44 cycles
-            bytes, free responses
-``reach``   as ``narrow``, expected to fail                       step 38
-==========  ====================================================  ===========
-
-The ``reach`` task fails on purpose at the first publication, at step 38, so
-the ``narrow`` bound covers the first publications. The free environment
-cannot reach a publication within its bound, so it covers the bus and
-outstanding rules only.
+The formal jobs in ``formal/dma`` prove outstanding-write tracking and
+record atomicity with a free AXI slave and free sources. Their harnesses,
+properties, depths and results are in Formal proofs, section DMA harnesses.
+The same rules are concurrent assertions in the checker.
 
 Timing
 ------

@@ -277,7 +277,7 @@ module kfs_dma_ring
   logic                   start_ring;
   logic                   discard_step;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                  publish_slot;  // publication reads only finish, flags and drop count
+  slot_t                  publish_slot;  // skips and discards read only flags and drop count
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign hold          = error_hold || recovery_q != REC_NORMAL;
@@ -467,12 +467,31 @@ module kfs_dma_ring
   // SLOT TABLE AND PUBLICATION
   logic [3:0] close_index;
   logic       skip_aborted;
+  logic [4:0] issued_slots;
+  logic [4:0] publish_offset;
+  logic [4:0] publish_next_ptr;
 
   assign close_index = close_new ? alloc_ptr_q[3:0] : alloc_ptr_q[3:0] - 4'd1;
   assign skip_aborted = !slots_empty && publish_ptr_q != issue_ptr_q && publish_slot.closed
                       && publish_slot.aborted && !publish && recovery_q == REC_NORMAL;
+
+  // Aborted slots leave one per cycle, so aborted records without bursts can
+  // still sit ahead of a record whose last response arrives. A publication
+  // therefore takes the first issued slot that is not aborted.
+  assign issued_slots = issue_ptr_q - publish_ptr_q;
+
+  always_comb begin
+    publish_offset = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (5'(i) < issued_slots && !slot_q[4'(publish_ptr_q[3:0] + 4'(i))].aborted) begin
+        publish_offset = 5'(i);
+      end
+    end
+  end
+
+  assign publish_next_ptr = publish_ptr_q + publish_offset;
   assign head_move = publish;
-  assign head_next = publish_slot.finish;
+  assign head_next = slot_q[publish_next_ptr[3:0]].finish;
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
@@ -500,8 +519,8 @@ module kfs_dma_ring
         alloc_ptr_q <= alloc_ptr_q + 5'd1;
       end
       if (publish) begin
-        head_q        <= publish_slot.finish;
-        publish_ptr_q <= publish_ptr_q + 5'd1;
+        head_q        <= head_next;
+        publish_ptr_q <= publish_next_ptr + 5'd1;
       end else if (skip_aborted || discard_step) begin
         publish_ptr_q <= publish_ptr_q + 5'd1;
       end
