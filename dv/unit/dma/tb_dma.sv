@@ -113,12 +113,15 @@ module tb_dma;
   int unsigned record_gap_max[RINGS] = '{200, 100};
   int unsigned record_gap_min[RINGS] = '{0, 0};
   int unsigned abort_percent[RINGS] = '{0, 0};
+  int unsigned short_percent[RINGS] = '{0, 0};  // records whose length claims one word more
   longint unsigned ring_size[RINGS] = '{16384, 8192};
   longint unsigned ring_base[RINGS] = '{64'h0000_0001_2340_0000, 64'h0000_0000_8000_1000};
   int unsigned host_delay_max[RINGS] = '{200, 200};
   longint unsigned host_hold_until[RINGS] = '{0, 0};
   longint unsigned aw_stall_from = 0;
   longint unsigned aw_stall_to = 0;
+  longint unsigned b_stall_period = 0;  // responses wait for the end of each stall
+  longint unsigned b_stall_cycles = 0;
   bit full_rate = 1'b0;
   bit expect_no_drop = 1'b0;
   bit expect_drops = 1'b0;
@@ -181,6 +184,7 @@ module tb_dma;
       rec.payload.push_back(word);
     end
     rec.length = HEADER_BYTES + beats * beat_bytes;
+    if (($urandom % 100) < short_percent[r]) rec.length += 16;
     begin
       logic [HEADER_W-1:0] bits;
       for (int k = 0; k < HEADER_W / 32; k++) bits[k*32+:32] = $urandom;
@@ -469,7 +473,14 @@ module tb_dma;
         slave_outstanding--;
         ring_outstanding[r]--;
         void'(b_queue.pop_front());
-      end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+
+        // Responses that are due go out back to back
+        if (b_queue.size() != 0 && b_queue[0].due <= cycle + 1 && !b_stalled(cycle + 1)) begin
+          bvalid <= 1'b1;
+          bresp  <= b_queue[0].resp;
+        end
+      end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle && !b_stalled(cycle))
+      begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
       end
@@ -480,6 +491,10 @@ module tb_dma;
       wready <= ($unsigned($random(slave_seed)) % 100) >= w_low_percent;
     end
   end
+
+  function automatic bit b_stalled(longint unsigned at);
+    return b_stall_period != 0 && (at % b_stall_period) < b_stall_cycles;
+  endfunction
 
   // HOST
   longint unsigned tail_offset               [RINGS] = '{0, 0};
@@ -677,6 +692,20 @@ module tb_dma;
       "source_abort": begin
         abort_percent    = '{30, 30};
         records_per_ring = '{60, 120};
+      end
+      "burstless_abort": begin
+        beats_min        = '{1, 1};
+        beats_max        = '{1, 1};
+        short_percent    = '{50, 50};
+        aw_low_percent   = 0;
+        w_low_percent    = 0;
+        latency_max      = 40;
+        b_stall_period   = 3000;
+        b_stall_cycles   = 2500;
+        record_gap_max   = '{30, 10};
+        records_per_ring = '{200, 400};
+        host_delay_max   = '{20, 20};
+        expect_drops     = 1'b1;
       end
       "axi_error": begin
         latency_min      = 600;
