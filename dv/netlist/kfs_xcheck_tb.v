@@ -1,0 +1,209 @@
+// Reset check of a synthesized netlist started from X, with every input held low.
+`timescale 1ns / 1ps
+module kfs_xcheck_tb;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  integer cycle;
+  integer unknown_cycles;
+
+  always #1.302 clk = !clk;
+
+  // DESIGN
+`ifdef KFS_XCHECK_TOP
+  wire apb_pready;
+  wire apb_pslverr;
+  wire m_axi_awvalid;
+  wire m_axi_wvalid;
+  wire m_axi_bready;
+  wire m_axi_arvalid;
+  wire m_axi_rready;
+  wire noise_diode;
+  wire irq;
+
+  kfs_top dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_x_data   (64'd0),
+      .adc_x_valid  (1'b0),
+      .adc_y_data   (64'd0),
+      .adc_y_valid  (1'b0),
+      .apb_psel     (1'b0),
+      .apb_penable  (1'b0),
+      .apb_pwrite   (1'b0),
+      .apb_paddr    (16'd0),
+      .apb_pwdata   (32'd0),
+      .apb_pstrb    (4'd0),
+      .apb_pprot    (3'd0),
+      .apb_prdata   (),
+      .apb_pready   (apb_pready),
+      .apb_pslverr  (apb_pslverr),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(1'b0),
+      .m_axi_awid   (),
+      .m_axi_awaddr (),
+      .m_axi_awlen  (),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awlock (),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awqos  (),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (1'b0),
+      .m_axi_wdata  (),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (),
+      .m_axi_bvalid (1'b0),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (1'b0),
+      .m_axi_bresp  (2'd0),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(1'b0),
+      .m_axi_arid   (),
+      .m_axi_araddr (),
+      .m_axi_arlen  (),
+      .m_axi_arsize (),
+      .m_axi_arburst(),
+      .m_axi_arlock (),
+      .m_axi_arcache(),
+      .m_axi_arprot (),
+      .m_axi_arqos  (),
+      .m_axi_rvalid (1'b0),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (1'b0),
+      .m_axi_rdata  (128'd0),
+      .m_axi_rresp  (2'd0),
+      .m_axi_rlast  (1'b0),
+      .pps          (1'b0),
+      .noise_diode  (noise_diode),
+      .irq          (irq)
+  );
+
+  localparam CONTROLS = 9;
+  wire [CONTROLS-1:0] control = {
+    noise_diode,
+    irq,
+    apb_pready,
+    apb_pslverr,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready
+  };
+  wire [CONTROLS*14*8-1:0] control_names = {
+    "noise_diode   ",
+    "irq           ",
+    "apb_pready    ",
+    "apb_pslverr   ",
+    "m_axi_awvalid ",
+    "m_axi_wvalid  ",
+    "m_axi_bready  ",
+    "m_axi_arvalid ",
+    "m_axi_rready  "
+  };
+`elsif KFS_XCHECK_CTRL
+  wire apb_pready;
+  wire apb_pslverr;
+  wire irq;
+  wire ingress_start;
+  wire ingress_stop;
+  wire commit_armed;
+  wire [55:0] table_request;
+
+  kfs_ctrl dut (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .apb_psel                        (1'b0),
+      .apb_penable                     (1'b0),
+      .apb_pwrite                      (1'b0),
+      .apb_paddr                       (16'd0),
+      .apb_pwdata                      (32'd0),
+      .apb_pstrb                       (4'd0),
+      .apb_pprot                       (3'd0),
+      .apb_prdata                      (),
+      .apb_pready                      (apb_pready),
+      .apb_pslverr                     (apb_pslverr),
+      .pps                             (1'b0),
+      .irq                             (irq),
+      .ctrl_units_cfg                  (),
+      .ctrl_ingress_live               (),
+      .ctrl_dma_ring                   (),
+      .ctrl_ingress_start              (ingress_start),
+      .ctrl_ingress_stop               (ingress_stop),
+      .ctrl_ingress_commit_armed       (commit_armed),
+      .ctrl_ingress_commit_spectrum    (),
+      .ctrl_ingress_pps_count          (),
+      .ctrl_ingress_sample_offset      (),
+      .ctrl_units_table_req            (table_request),
+      .ingress_ctrl_running            (1'b0),
+      .ingress_ctrl_spectrum           (48'd0),
+      .ingress_ctrl_commit_taken       (1'b0),
+      .ingress_ctrl_config_count       (16'd0),
+      .ingress_ctrl_spectrum_event     (1'b0),
+      .ingress_ctrl_zero_filled_event  (1'b0),
+      .ingress_ctrl_overrange_event    (5'd0),
+      .ingress_ctrl_pattern_error_event(1'b0),
+      .ingress_ctrl_table_rsp          (34'd0),
+      .pfb_ctrl_table_rsp              (34'd0),
+      .filterbank_ctrl_table_rsp       (34'd0),
+      .fft_ctrl_overflow               (17'd0),
+      .stokes_ctrl_saturation_event    (1'b0),
+      .sk_ctrl_flagged_event           (5'd0),
+      .filterbank_ctrl_config_count    (16'd0),
+      .dma_ctrl_head                   (64'd0),
+      .dma_ctrl_irq                    (2'd0),
+      .dma_ctrl_published_event        (2'd0),
+      .dma_ctrl_dropped_event          (2'd0),
+      .dma_ctrl_axi_error_event        (1'b0),
+      .chain_busy                      (1'b0)
+  );
+
+  // The request's valid bit leads the table request
+  localparam CONTROLS = 7;
+  wire [CONTROLS-1:0] control = {
+    irq, apb_pready, apb_pslverr, ingress_start, ingress_stop, commit_armed, table_request[55]
+  };
+  wire [CONTROLS*14*8-1:0] control_names = {
+    "irq           ",
+    "apb_pready    ",
+    "apb_pslverr   ",
+    "ingress_start ",
+    "ingress_stop  ",
+    "commit_armed  ",
+    "table_valid   "
+  };
+`endif
+
+  // RESET AND CHECK
+  // Reset is held for eight cycles and the outputs are checked for 64 cycles
+  // from the fourth cycle after it ends, which covers the reset synchronizer.
+  integer i;
+
+  initial begin
+    unknown_cycles = 0;
+    for (cycle = 0; cycle < 8; cycle = cycle + 1) begin
+      @(posedge clk);
+    end
+    #0.5 rst_n = 1'b1;
+    for (cycle = 0; cycle < 68; cycle = cycle + 1) begin
+      @(negedge clk);
+      if (cycle >= 4) begin
+        for (i = 0; i < CONTROLS; i = i + 1) begin
+          if (control[i] !== 1'b0 && control[i] !== 1'b1) begin
+            unknown_cycles = unknown_cycles + 1;
+            $display("UNKNOWN %0s in cycle %0d after reset", control_names[i*112+:112], cycle);
+          end
+        end
+      end
+    end
+    if (unknown_cycles == 0) begin
+      $display("PASS %0d control outputs known after reset", CONTROLS);
+    end else begin
+      $display("FAIL %0d unknown output samples", unknown_cycles);
+    end
+    $finish;
+  end
+
+endmodule
