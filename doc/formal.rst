@@ -11,24 +11,26 @@ task that is undecided or runs past its time limit is a failure.
 Jobs
 ----
 
-==================  =========  ===============  ==========  ==================
-Job and task        Engine     Kind             Depth       Result
-==================  =========  ===============  ==========  ==================
-ctrl ``prove``      abc pdr    unbounded proof  none        PASS
-ctrl ``cover``      smtbmc     reachability     24 cycles   PASS, 8 of 8
-                    (yices)                                 reached
-dma ``bmc``         abc bmc3   bounded          28 cycles   PASS
-dma ``narrow``      abc bmc3   bounded          44 cycles   PASS
-dma ``reach``       abc bmc3   expected fail    44 cycles   FAIL, as expected
-==================  =========  ===============  ==========  ==================
+==================  =========  ======================  ==========  ==================
+Job and task        Engine     Kind                    Depth       Result
+==================  =========  ======================  ==========  ==================
+ctrl ``prove``      abc pdr    unbounded proof         none        PASS
+ctrl ``cover``      smtbmc     reachability            24 cycles   PASS, 8 of 8
+                    (yices)                                        reached
+dma ``write``       smtbmc     unbounded proof,        none        PASS
+                    (yices)    4-step induction
+dma ``write_cover`` smtbmc     reachability            24 cycles   PASS, 3 of 3
+                    (yices)                                        reached
+dma ``system``      abc bmc3   bounded                 28 cycles   PASS
+==================  =========  ======================  ==========  ==================
 
-The control job takes about 30 seconds. The whole run took 14 minutes on the
-shared machine, almost all of it in the DMA's ``narrow`` task. The DMA note
-gives that job's environment and properties.
+The whole run (``make formal``) took 90 seconds on the shared machine, most of
+it in the DMA's ``system`` task.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
-``dv/unit/ctrl/run.sh``. The DMA twins are in ``rtl/dma/kfs_dma_checker.sv``.
+``dv/unit/ctrl/run.sh``. The DMA twins are in ``rtl/dma/kfs_dma_checker.sv``,
+which the DMA unit testbench and the top-level testbench bind.
 
 Control harness
 ---------------
@@ -156,3 +158,138 @@ Limits
   left to the ingress and top-level tests.
 * The PPS checker, start on PPS, the statistics counters, the interrupt
   logic and the ring registers are not covered by these properties.
+
+DMA harnesses
+-------------
+
+The DMA is proved at LOG2_POINTS 10, the smallest size, so the FIFOs hold 64
+and 128 words. The 16 record slots per ring, the 32-entry response queue and
+the limit of 32 outstanding bursts do not depend on the size and are proved
+as built. Both rings are 4 KB (256 words) and enabled from reset, so records
+wrap at the ring end and bursts split there.
+
+The AXI slave is free. AWREADY, WREADY, BVALID and BRESP may take any value
+in any cycle, with two assumptions taken from AXI4:
+
+* a response is given only for a burst whose last data beat the slave has
+  taken, and
+* a response is held, with its code, until it is taken.
+
+Error responses (SLVERR, DECERR) may come at any time, so the proofs cover
+error recovery too.
+
+``formal/dma/kfs_dma_axi_write_formal.sv`` proves the write master alone. Its
+burst offers and the rings' recovered flags are free inputs, so the result
+holds for whatever the rings offer, including every pattern of records that
+free sources can produce. A reset may also fall in any cycle.
+
+``formal/dma/kfs_dma_formal.sv`` holds the whole DMA with free sources on both
+streams. Record starts, ends, aborts and lengths are free, and lengths are at
+most 208 bytes, so a ring 0 record has one 72-byte beat at most and a ring 1
+record has up to five payload words. The host moves each tail only up to the
+published head. Record data and headers are tied to zero because no property
+reads them.
+
+DMA properties
+~~~~~~~~~~~~~~
+
+The write master is proved against these properties. The count of accepted
+bursts is AW handshakes minus B handshakes, kept by the harness.
+
+==========================  ===================================================  ========================
+Formal property             Rule                                                 SVA twin
+==========================  ===================================================  ========================
+outstanding limit           at most 32 bursts are accepted and unanswered, and   a_outstanding_max
+                            the internal count never exceeds 32
+outstanding count           the internal count equals accepted bursts plus the   a_outstanding_count
+                            address being presented
+no spare response           no B handshake while no burst is outstanding         a_no_spare_response
+write data order            no WLAST beyond the accepted bursts                  a_w_after_aw, a_wlast
+publication answer          a publication of ring r comes with an OKAY           a_publish_last_burst,
+                            response to a last burst of ring r                   a_publish_okay
+publication after recovery  no publication while an error response has come     a_publish_after_recovery
+                            since the last flush
+flush drains the bus        at a flush nothing is outstanding or waiting for     a_flush_idle
+                            data
+no burst after an error     no burst is taken from a ring after an error         a_no_offer_after_error
+                            response until the flush
+==========================  ===================================================  ========================
+
+The harness tags every burst with its ring and last flag when a ring hands it
+over, and keeps the tags in its own queue in AW order. The publication rule is
+checked against that queue, not against the write master's.
+
+The ``system`` task checks, on the whole DMA, all of these and the following:
+
+* a publication takes a closed record slot that is not aborted and whose
+  bursts have all been issued, and every slot it passes over is aborted
+  (twins ``a_publish_slot0`` and ``a_publish_slot1``),
+* head moves only at a publication or a ring start (``a_head_steady``) and
+  stays inside the ring,
+* a waiting AW keeps its address and length (``a_aw_stable``), and no burst
+  crosses 4 KB (``a_aw_4k``),
+* the watched-word rule. The harness picks a free word of each ring and
+  follows it. When head moves past the word, the latest write of the word
+  must have returned OKAY, and that write must have come after the record
+  holding the word was admitted and after the word was last published. The
+  twin (``a_publish_written``) checks every word of every published record.
+
+Invariants
+~~~~~~~~~~
+
+Induction needs the reachable states pinned down. The ``write`` task proves,
+besides the properties, that the response queue holds exactly the accepted
+bursts, that the bursts whose WLAST has not been sent are exactly those in
+the write queue, the active burst, the read pipeline and the output queue,
+and that the output queue and read pipeline never hold more than four beats.
+An error response leaves the master draining until nothing is outstanding,
+and the flush comes only then.
+
+Bounded check
+~~~~~~~~~~~~~
+
+The ``system`` task is bounded at 28 cycles, which takes about a minute. Each
+further step costs about 1.5 times the one before, so a bound that reaches a
+publication would run far past the time the formal run allows. In 28 cycles
+from reset the free environment can start both rings, admit, abort and drop
+records, issue bursts, and take responses and error responses, but it cannot
+publish a record. The earlier bounded search of this job, with the bus always
+ready and records of 144 bytes, found the first publication at step 38, and a
+slower bus or a longer record only delays it. So 28 cycles is not enough for
+the slot rule and the watched-word rule, and those two rest on their twins,
+which run in every DMA unit test and every top-level test.
+
+Findings
+~~~~~~~~
+
+An induction on the whole DMA for the slot rule, not closed, showed that a
+publication could take an aborted slot. Aborted slots leave the slot table one
+per cycle, and only in cycles without a publication. An aborted record with no
+bursts (refused on its first beat, for example for a full FIFO or a missing
+header slot) adds no response, so two such records between two published
+records, and responses that return back to back, left an aborted slot at the
+publish pointer when the next record's last response arrived. Head then moved
+to the aborted record's end, which can lie before or after the published
+record's end, and every later record of the ring published one record late. A
+directed simulation (one record of 144 bytes, two one-beat records refused on
+their first beat, another record of 144 bytes, responses held and then
+returned back to back) ended with head at 304 instead of 288. A publication
+now takes the first issued slot that is not aborted, and the same simulation
+ends at 288. The ``burstless_abort`` case of the DMA unit test repeats the
+pattern with random records, and fails on the old RTL.
+
+Limits
+~~~~~~
+
+* The slot rule and the watched-word rule, which together say that a record
+  is published whole and only after all its responses returned OKAY, are
+  proved only within 28 cycles of reset, where no record is published. Their
+  twins check them in simulation. The unbounded part of record atomicity is
+  the bus side, proved in the ``write`` task.
+* An 8-step induction of the slot rule on the whole DMA, with tags on the last
+  bursts and invariants over the slot table, did not close. Each attempt took
+  up to 14 minutes, close to the whole budget of the formal run.
+* The proofs run at 4 KB rings and records of at most 208 bytes. Longer
+  records change only the burst former's counts, which the unit tests cover.
+* A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
+  The ``system`` task starts from reset once.

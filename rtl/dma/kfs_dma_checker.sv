@@ -41,7 +41,14 @@ module kfs_dma_checker
     input logic [RINGS-1:0][15:0] fifo_unclaimed,
     input logic [RINGS-1:0]       head_move,
     input logic [RINGS-1:0]       ring_start,
-    input logic [RINGS-1:0][31:0] dma_ctrl_head
+    input logic [RINGS-1:0][31:0] dma_ctrl_head,
+
+    // PUBLICATION VIEW
+    input kfs_ring_cfg_t [RINGS-1:0] ring,
+    input logic          [RINGS-1:0] offer_accept,
+    input logic          [RINGS-1:0] offer_last,
+    input logic          [RINGS-1:0] publish,
+    input logic                      flush
 );
 
   // RESET
@@ -144,8 +151,10 @@ module kfs_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_bvalid && m_axi_bready |-> accepted != 0);
 
-  a_outstanding_covers :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) >= accepted);
+  // The internal count includes the address that is being presented
+  a_outstanding_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(outstanding) == accepted + 32'(m_axi_awvalid));
 
   // FIFOS
   a_fifo0_overflow :
@@ -179,6 +188,145 @@ module kfs_dma_checker
 
     a_head_aligned :
     assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl_head[r][3:0] == 4'd0);
+
+    a_publish_last_burst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        publish[r] |-> response_tags.size() != 0 && response_tags[0].ring == 1'(r)
+            && response_tags[0].last);
+
+    a_publish_after_recovery :
+    assert property (@(posedge clk) disable iff (!rst_n) publish[r] |-> !error_since_flush);
+
+    a_publish_written :
+    assert property (@(posedge clk) disable iff (!rst_n) !published_unwritten[r]);
+  end
+
+  a_publish_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publish[0] |-> publish_target_ready(0));
+
+  a_publish_slot1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      publish[1] |-> publish_target_ready(1));
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |-> accepted == 0 && !m_axi_awvalid && !m_axi_wvalid);
+
+  a_no_offer_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) error_since_flush |-> offer_accept == '0);
+
+  // PUBLICATION
+  // Every burst carries its ring and last flag in AW order, so the response
+  // that publishes can be checked against the burst it answers.
+  typedef struct packed {
+    logic       ring;
+    logic       last;
+    logic [7:0] len;
+    logic [AXI_ADDR_W-1:0] addr;
+  } burst_tag_t;
+
+  burst_tag_t address_tag;
+  burst_tag_t response_tags[$];
+  logic       error_since_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_tags.delete();
+      error_since_flush <= 1'b0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        response_tags.push_back('{ring: address_tag.ring, last: address_tag.last, len: m_axi_awlen,
+                                  addr: m_axi_awaddr});
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        void'(response_tags.pop_front());
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) begin
+        error_since_flush <= 1'b1;
+      end else if (flush) begin
+        error_since_flush <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|offer_accept) begin
+      address_tag.ring <= offer_accept[1];
+      address_tag.last <= offer_last[offer_accept[1]];
+    end
+  end
+
+  // A publication takes the first issued slot that is not aborted, and that
+  // slot is closed.
+  function automatic logic publish_target_ready(int r);
+    if (r == 0) begin
+      return kfs_dma.u_ring0.publish_offset < kfs_dma.u_ring0.issued_slots
+          && kfs_dma.u_ring0.slot_q[kfs_dma.u_ring0.publish_next_ptr[3:0]].closed
+          && !kfs_dma.u_ring0.slot_q[kfs_dma.u_ring0.publish_next_ptr[3:0]].aborted;
+    end
+    return kfs_dma.u_ring1.publish_offset < kfs_dma.u_ring1.issued_slots
+        && kfs_dma.u_ring1.slot_q[kfs_dma.u_ring1.publish_next_ptr[3:0]].closed
+        && !kfs_dma.u_ring1.slot_q[kfs_dma.u_ring1.publish_next_ptr[3:0]].aborted;
+  endfunction
+
+  // Each ring word is marked when a write of it returns OKAY, and unmarked
+  // when a record that holds it is admitted and when it is published. Every
+  // word that head passes must be marked.
+  logic [RINGS-1:0][31:0] ring_words;
+  bit                     written             [RINGS][int unsigned];
+  logic [RINGS-1:0]       published_unwritten;
+  logic [RINGS-1:0]       head_move_q;
+  logic [RINGS-1:0][27:0] head_before_q;
+  logic [RINGS-1:0]       admit;
+  logic [RINGS-1:0][27:0] admit_start;
+  logic [RINGS-1:0][27:0] admit_end;
+
+  assign ring_words[0]  = {ring[0].size, 8'b0};
+  assign ring_words[1]  = {ring[1].size, 8'b0};
+  assign admit[0]       = kfs_dma.u_ring0.alloc_valid;
+  assign admit[1]       = kfs_dma.u_ring1.alloc_valid;
+  assign admit_start[0] = kfs_dma.u_ring0.alloc_start;
+  assign admit_start[1] = kfs_dma.u_ring1.alloc_start;
+  assign admit_end[0]   = kfs_dma.u_ring0.alloc_end;
+  assign admit_end[1]   = kfs_dma.u_ring1.alloc_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < RINGS; r++) begin
+        written[r].delete();
+      end
+      published_unwritten <= '0;
+      head_move_q         <= '0;
+      head_before_q       <= '0;
+    end else begin
+      published_unwritten <= '0;
+      for (int r = 0; r < RINGS; r++) begin
+        if (admit[r]) begin
+          for (int unsigned w = admit_start[r]; w != admit_end[r];
+               w = (w + 1 == ring_words[r]) ? 0 : w + 1) begin
+            written[r].delete(w);
+          end
+        end
+        if (head_move_q[r]) begin
+          for (int unsigned w = head_before_q[r]; w != dma_ctrl_head[r][31:4];
+               w = (w + 1 == ring_words[r]) ? 0 : w + 1) begin
+            if (!written[r].exists(w)) begin
+              published_unwritten[r] <= 1'b1;
+            end
+            written[r].delete(w);
+          end
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && !m_axi_bresp[1] && response_tags.size() != 0) begin
+        for (int unsigned i = 0; i <= response_tags[0].len; i++) begin
+          written[response_tags[0].ring][32'((response_tags[0].addr
+              - {ring[response_tags[0].ring].base, 12'b0}) >> 4) + i] = 1'b1;
+        end
+      end
+      head_move_q   <= head_move;
+      head_before_q <= {dma_ctrl_head[1][31:4], dma_ctrl_head[0][31:4]};
+    end
   end
 
 endmodule

@@ -130,8 +130,15 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 - `make pnr` is not built, and no layout has been run.
 - Full-rate throughput without drops is shown at 2^10 in the top-level suite
   and at 2^14 in the DMA unit test, not at 2^17.
-- The DMA proofs are bounded (depth 28 with free sources, depth 44 in a narrow
-  environment), and record atomicity is proved only in the narrow one.
+- The DMA's outstanding-write tracking and the bus side of record atomicity
+  (a publication only on an OKAY answer to a record's last burst, none after
+  an error until recovery) are proved unbounded with a free AXI slave. The
+  slot side (a publication takes the right record, whose every word was
+  written) is checked formally only within 28 cycles of reset, where no record
+  is published, and otherwise by its assertions in simulation.
+- Verible cannot parse `rtl/common/kfs_ram_sp.sv` and
+  `rtl/common/kfs_ram_1r1w.sv`, because an `ifdef` there separates a generate
+  `if` from its `else`, so `make lint` fails on both files.
 - Ten cover points are reached only in unit tests, not at the top level
   (`dv/coverage/known_missed.txt` lists them with their reasons).
 - The reference model does not cover start on PPS, missing or doubled PPS or
