@@ -203,6 +203,33 @@ Notes on the figures:
 - Wall times are for two units at a time on a shared 8-core machine, and they
   varied by up to a factor of two between runs.
 
+Netlist reset check
+-------------------
+
+``syn/netlist_xcheck <netlist> [kfs_top|kfs_ctrl]`` simulates a synthesized
+netlist in Icarus with the platform's RVT standard-cell models, ``empty.v`` and
+our own macro models in ``dv/macros``. Every flop starts at X, every input is
+held low, and ``rst_n`` is low for eight cycles. From the fourth cycle after
+reset ends, the testbench ``dv/netlist/kfs_xcheck_tb.v`` checks for 64 cycles
+that every control output is 0 or 1:
+
+* ``kfs_top``: ``noise_diode``, ``irq``, ``apb_pready``, ``apb_pslverr``, the
+  AXI valids (AW, W, AR) and readies (B, R),
+* ``kfs_ctrl``: ``irq``, ``apb_pready``, ``apb_pslverr``, ``ctrl_ingress_start``,
+  ``ctrl_ingress_stop``, ``ctrl_ingress_commit_armed`` and the valid bit of the
+  table request.
+
+The check fails when reset is never asserted, so X does reach the outputs of
+an unreset netlist.
+
+=============================================  ======================================
+Netlist                                        Result
+=============================================  ======================================
+``kfs_ctrl`` at LOG2_POINTS 10, after          PASS, 7 control outputs known
+synthesis (``1_2_yosys.v``)
+``kfs_top``                                    not run, no netlist yet
+=============================================  ======================================
+
 What was not run
 ----------------
 
