@@ -51,14 +51,15 @@ findings and their tests. `sw/kfs_regs.h` is the register header for software.
 ## Build and test
 
 The test command is `make ci`. It runs the targets below, with the formal jobs
-beside the others.
+beside the others. The suite runs once, inside `make coverage`, which reports
+every test as `make test` does. `make test` runs the same suite without
+coverage, for use during development.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17 |
+| `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17, and Verible formatting of every SystemVerilog file under `rtl/` and `dv/` |
 | `make elab` | Yosys reads the design at 10 and 17 and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every test of `dv/tests/suite.txt`: the model's own tests, each unit test, and the top-level suite at 2^10 |
-| `make coverage` | the same suite with Verilator line coverage, merged, with exclusions and cover points |
+| `make coverage` | every test of `dv/tests/suite.txt` (the model's own tests, each unit test, and the top-level suite at 2^10), built with Verilator coverage, then the merged figures, exclusions and cover points |
 | `make formal` | the SymbiYosys jobs in `formal/` (shadow-register commit, DMA outstanding writes and record atomicity) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against the tests named in it |
 
@@ -131,9 +132,16 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 - `make pnr` is not built, and no layout has been run.
 - Full-rate throughput without drops is shown at 2^10 in the top-level suite
   and at 2^14 in the DMA unit test, not at 2^17.
-- The DMA proofs are bounded (depth 28 with free sources, depth 44 in a narrow
-  environment), and record atomicity is proved only in the narrow one.
-- Seven cover points are reached only in unit tests, not at the top level
+- The DMA's outstanding-write tracking and the bus side of record atomicity
+  (a publication only on an OKAY answer to a record's last burst, none after
+  an error until recovery) are proved unbounded with a free AXI slave. The
+  slot side (a publication takes the right record, whose every word was
+  written) is checked formally only within 28 cycles of reset, where no record
+  is published, and otherwise by its assertions in simulation.
+- Verible cannot parse `rtl/common/kfs_ram_sp.sv` and
+  `rtl/common/kfs_ram_1r1w.sv`, because an `ifdef` there separates a generate
+  `if` from its `else`, so `make lint` fails on both files.
+- One cover point is reached only in unit tests, not at the top level
   (`dv/coverage/known_missed.txt` lists them with their reasons).
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
