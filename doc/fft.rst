@@ -178,8 +178,9 @@ Implementation
 
 Each lane stage keeps its differences in a delay line of D_j words and outputs
 one result per cycle. Delay lines of 128 words and more are single-port RAMs of
-D_j/2-1 double words per stage, eight lanes wide (read on one cycle, written on
-the next), with the remaining two words of delay in flops. Shorter delay lines
+D_j/2-2 double words per stage, eight lanes wide (read on one cycle, written on
+the next). The remaining four words of delay are the three cycles of RAM read
+latency and the output register. Shorter delay lines
 are flops. All stages are positioned from one frame position counter at the
 input. Each twiddle index is computed eight cycles ahead of its data. The
 index register takes one cycle and the generator six, and every complex

@@ -198,10 +198,11 @@ sample s falls into bin s + 128, and counts saturate at 2^32 - 1. A start
 pulse during a program begins a new one.
 
 Reads use the even cycles of a free-running slot counter and writes the odd
-ones. A bin is written three cycles after it is read, because the RAM output
-is registered before the increment. A sample read two cycles after the
-previous one, on the same bin, takes the count from the forwarding register
-instead of the RAM. The bins are cleared through a flag per bin (512 flops).
+ones. A bin is written five cycles after it is read: three cycles of RAM read
+latency, one for the registered count and one for the increment. The two
+samples read two and four cycles before a sample are not yet written when it
+is read, so a sample on the same bin as either of them takes the newer of
+their counts from a short history of written counts instead of the RAM. The bins are cleared through a flag per bin (512 flops).
 The clear takes no cycles, and a bin with its flag clear reads as 0. The
 flags are cleared by reset as well.
 
@@ -217,10 +218,10 @@ read, index >= 512                             error         none
 any write                                      error         none
 =============================================  ============  ======
 
-A program drains for five cycles after its last beat, while its last samples
-are still being counted. A read seen in cycle a+5 or earlier, where a is the
+A program drains for seven cycles after its last beat, while its last samples
+are still being counted. A read seen in cycle a+7 or earlier, where a is the
 cycle of the last program beat, is refused. A request is seen in the first
-cycle its valid is high, and ``done`` is a one-cycle pulse two cycles later.
+cycle its valid is high, and ``done`` is a one-cycle pulse four cycles later.
 After a ``done`` the unit ignores the request until its valid falls.
 
 Noise diode

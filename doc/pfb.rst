@@ -132,7 +132,7 @@ read, n < 2N, stopped                         done, rdata   none
 The unit counts as running from the cycle its input valid rises until its
 output valid has fallen (every beat in flight has left). An access is
 accepted only in a cycle in which the input valid is low and nothing is in
-flight. ``done`` is a one-cycle pulse, one to two cycles after the request
+flight. ``done`` is a one-cycle pulse, one to four cycles after the request
 is accepted. After a ``done`` the unit ignores the request until its valid
 falls. Only requests with ``table_id`` equal to ``TABLE_PFB_COEF`` are
 answered.

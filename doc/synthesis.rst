@@ -9,6 +9,46 @@ flops. ``make synth`` runs ``syn/run_synth.sh``, which synthesizes two units at
 a time, and then ``syn/report.py``, which prints the results table and writes
 it to ``build/synth/report.txt``.
 
+RAM wrappers
+------------
+
+Every RAM of the design is a ``kfs_ram_sp`` (one port) or ``kfs_ram_1r1w``
+(one read and one write port) instance. Both have the read latency
+``RAM_READ_LATENCY`` of ``kfs_pkg``, which is three cycles, and every unit
+counts its RAM timing from that constant.
+
+==========================================  =========================================
+Case                                        Result
+==========================================  =========================================
+Read issued in cycle t                      word on the read data from cycle t+3
+No read arriving                            read data holds the last word read
+Write in cycle t                            seen by every read issued in t+1 or later
+``kfs_ram_sp`` write                        read data unchanged
+``kfs_ram_1r1w`` read and write of one
+address in the same cycle                   read data undefined, never relied on
+==========================================  =========================================
+
+A ``READ_LATENCY`` parameter above three adds output registers, and a value
+below three stops elaboration. The three cycles are spent as follows.
+
+- Cycle t+1. The address, enables and write data sit in port registers. Each
+  block of at most 32 macros has its own copy, so no register drives more
+  than 32 macro pins. The tile row is decoded from the copy in front of the
+  macros.
+- Cycle t+2. The macros are read. A one-hot row select, registered from its
+  own copy of the row address, is held once per 32 bits of read data.
+- Cycle t+3. The row multiplexer is an AND-OR of the macro outputs under the
+  one-hot select, and its result is registered. That register loads only for
+  a read, which gives the hold behaviour.
+
+Without ``KFS_ASAP7_MACROS``, and for arrays of 4,096 bits or less, the array
+is made of flops with the same three registers and the same behaviour, so
+simulation and synthesis agree cycle for cycle.
+
+The macro shape of an array is chosen for the least macro capacity. Among
+shapes of equal capacity the one with fewer macros wins, and then the one with
+fewer tile rows, which keeps the read multiplexer small.
+
 Flow settings
 -------------
 

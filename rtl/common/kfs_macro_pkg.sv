@@ -2,6 +2,8 @@
 package kfs_macro_pkg;
 
   localparam int unsigned FLOP_ARRAY_MAX = 4096;  // larger arrays use macros
+  localparam int unsigned GROUP_MACROS = 32;  // macros served by one copy of the port registers
+  localparam int unsigned READ_SLICE_WIDTH = 32;  // read bits served by one copy of the row select
 
   // SINGLE-PORT SHAPES
   localparam int unsigned SP_SHAPES = 9;
@@ -54,7 +56,8 @@ package kfs_macro_pkg;
   endfunction
 
   // TILING CHOICE
-  // The shape with the least macro capacity wins, and fewer tiles break a tie.
+  // The shape with the least macro capacity wins. Fewer tiles break a tie, and
+  // then fewer tile rows, which keeps the read multiplexer narrow.
   function automatic int unsigned tiles(int unsigned width, int unsigned depth,
                                         int unsigned tile_width, int unsigned tile_depth);
     return ((width + tile_width - 1) / tile_width) * ((depth + tile_depth - 1) / tile_depth);
@@ -64,13 +67,17 @@ package kfs_macro_pkg;
     int unsigned best = 0;
     int unsigned best_bits = 0;
     int unsigned best_tiles = 0;
+    int unsigned best_rows = 0;
     for (int unsigned shape = 0; shape < SP_SHAPES; shape++) begin
       int unsigned count = tiles(width, depth, sp_width(shape), sp_depth(shape));
       int unsigned bits = count * sp_width(shape) * sp_depth(shape);
-      if (shape == 0 || bits < best_bits || (bits == best_bits && count < best_tiles)) begin
+      int unsigned rows = (depth + sp_depth(shape) - 1) / sp_depth(shape);
+      if (shape == 0 || bits < best_bits || (bits == best_bits && count < best_tiles) ||
+          (bits == best_bits && count == best_tiles && rows < best_rows)) begin
         best = shape;
         best_bits = bits;
         best_tiles = count;
+        best_rows = rows;
       end
     end
     return best;
@@ -80,13 +87,17 @@ package kfs_macro_pkg;
     int unsigned best = 0;
     int unsigned best_bits = 0;
     int unsigned best_tiles = 0;
+    int unsigned best_rows = 0;
     for (int unsigned shape = 0; shape < RF_SHAPES; shape++) begin
       int unsigned count = tiles(width, depth, rf_width(shape), rf_depth(shape));
       int unsigned bits = count * rf_width(shape) * rf_depth(shape);
-      if (shape == 0 || bits < best_bits || (bits == best_bits && count < best_tiles)) begin
+      int unsigned rows = (depth + rf_depth(shape) - 1) / rf_depth(shape);
+      if (shape == 0 || bits < best_bits || (bits == best_bits && count < best_tiles) ||
+          (bits == best_bits && count == best_tiles && rows < best_rows)) begin
         best = shape;
         best_bits = bits;
         best_tiles = count;
+        best_rows = rows;
       end
     end
     return best;

@@ -10,6 +10,7 @@ package kfs_pkg;
   localparam int unsigned CHANNELS_PER_CYCLE = 4;  // per polarization after separation
   localparam int unsigned CHANNEL_BLOCKS = 16;
   localparam int unsigned LOG2_CHANNEL_BLOCKS = 4;
+  localparam int unsigned RAM_READ_LATENCY = 3;  // cycles from a wrapper read to its data
 
   // log2 of cycles per frame, channels per polarization and cycles per channel block
   function automatic int unsigned log2_frame_cycles(int unsigned log2_points);

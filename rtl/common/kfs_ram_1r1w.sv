@@ -1,7 +1,8 @@
-// Two-port RAM wrapper, one read and one write port, one-cycle read latency.
+// Two-port RAM wrapper, one read and one write port, with registered ports and a registered read multiplexer.
 module kfs_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
+    parameter int unsigned READ_LATENCY = kfs_pkg::RAM_READ_LATENCY,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,9 +14,22 @@ module kfs_ram_1r1w #(
     input  logic [ WIDTH-1:0] wr_data
 );
 
+  // Port register, array and read register take one cycle each
+  localparam int unsigned MinReadLatency = 3;
+  localparam int unsigned ExtraStages = (READ_LATENCY > MinReadLatency) ? READ_LATENCY - MinReadLatency : 0;
+
+  if (READ_LATENCY < MinReadLatency) begin : g_latency_check
+    $error("kfs_ram_1r1w: READ_LATENCY %0d is below the %0d cycles of the tiling", READ_LATENCY,
+           MinReadLatency);
+  end
+
   // A read of the address written in the same cycle is undefined in the
-  // register-file macros, so units must never rely on it. Simulation without
-  // KFS_ASAP7_MACROS uses the flop array for every size.
+  // register-file macros, so units must never rely on it. Both ports pass the
+  // same number of registers, so that rule holds at the wrapper ports as well.
+  // The wrapper has no reset. Its pipeline follows the caller's enables within
+  // three cycles, so it is flushed while the caller is held in reset.
+  logic [WIDTH-1:0] read_word_q;
+
 `ifdef KFS_ASAP7_MACROS
   if (WIDTH * DEPTH > kfs_macro_pkg::FLOP_ARRAY_MAX) begin : g_macros
 
@@ -28,45 +42,107 @@ module kfs_ram_1r1w #(
     localparam int unsigned TileAddrW = $clog2(TileDepth);
     localparam int unsigned RowSelectW = (TileRows > 1) ? $clog2(TileRows) : 1;
 
-    logic [TileCols*TileWidth-1:0] wr_data_padded;
-    logic [TileRows-1:0][TileCols*TileWidth-1:0] rd_data_rows;
-    logic [RowSelectW-1:0] rd_row;
-    logic [RowSelectW-1:0] wr_row;
-    logic [RowSelectW-1:0] rd_row_q;
+    // Each block of at most 32 macros gets its own copy of the port registers.
+    // A copy then needs one level of buffers under the fanout limit of 16, and
+    // the caller's nets still drive only a few copies.
+    localparam int unsigned GroupMacros = kfs_macro_pkg::GROUP_MACROS;
+    localparam int unsigned GroupRows = (TileRows < GroupMacros) ? TileRows : GroupMacros;
+    localparam int unsigned GroupColsMax = GroupMacros / GroupRows;
+    localparam int unsigned GroupCols = (TileCols < GroupColsMax) ? TileCols : GroupColsMax;
+    localparam int unsigned RowGroups = (TileRows + GroupRows - 1) / GroupRows;
+    localparam int unsigned ColGroups = (TileCols + GroupCols - 1) / GroupCols;
+    localparam int unsigned Groups = RowGroups * ColGroups;
+    localparam int unsigned GroupWidth = GroupCols * TileWidth;
 
-    assign wr_data_padded = {{(TileCols * TileWidth - WIDTH) {1'b0}}, wr_data};
+    // One-hot row selects are kept per slice of the read word
+    localparam int unsigned SliceWidth = kfs_macro_pkg::READ_SLICE_WIDTH;
+    localparam int unsigned Slices = (WIDTH + SliceWidth - 1) / SliceWidth;
 
-    if (TileRows > 1) begin : g_row_select
-      assign rd_row = RowSelectW'(rd_addr >> TileAddrW);
-      assign wr_row = RowSelectW'(wr_addr >> TileAddrW);
-    end else begin : g_one_row
-      assign rd_row = '0;
-      assign wr_row = '0;
-    end
+    logic [ColGroups*GroupWidth-1:0] wr_data_padded;
+    logic [Groups-1:0] group_rd_en_q;
+    logic [Groups-1:0][ADDR_W-1:0] group_rd_addr_q;
+    logic [Groups-1:0] group_wr_en_q;
+    logic [Groups-1:0][ADDR_W-1:0] group_wr_addr_q;
+    logic [Groups-1:0][GroupWidth-1:0] group_wr_data_q;
+    logic [TileRows-1:0][TileCols*TileWidth-1:0] macro_rd_data;
+    logic [Slices-1:0] slice_read_q;
+    logic [Slices-1:0][RowSelectW-1:0] slice_row_q;
+    logic [Slices-1:0] slice_load_q;
+    logic [Slices-1:0][TileRows-1:0] slice_select_q;
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
+    function automatic logic [RowSelectW-1:0] row_of(logic [ADDR_W-1:0] address);
+      if (TileRows > 1) begin
+        return RowSelectW'(address >> TileAddrW);
+      end
+      return '0;
+    endfunction
+
+    assign wr_data_padded = (ColGroups * GroupWidth)'(wr_data);
+
+    // PORT REGISTERS
+    // They load every cycle, because an enable would put the caller's enables
+    // on every copy of the addresses and write data.
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      localparam int unsigned ColGroup = group % ColGroups;
+
+      always_ff @(posedge clk) begin
+        group_rd_en_q[group] <= rd_en;
+        group_rd_addr_q[group] <= rd_addr;
+        group_wr_en_q[group] <= wr_en;
+        group_wr_addr_q[group] <= wr_addr;
+        group_wr_data_q[group] <= wr_data_padded[ColGroup*GroupWidth+:GroupWidth];
       end
     end
 
+    // MACRO ARRAY
     for (genvar row = 0; row < TileRows; row++) begin : g_row
       for (genvar col = 0; col < TileCols; col++) begin : g_col
+        localparam int unsigned Group = (row / GroupRows) * ColGroups + col / GroupCols;
+        localparam int unsigned GroupCol = col % GroupCols;
+
         kfs_ram_rf_macro #(
             .SHAPE(Shape)
         ) u_macro (
             .clk    (clk),
-            .rd_en  (rd_en && (rd_row == RowSelectW'(row))),
-            .rd_addr(TileAddrW'(rd_addr)),
-            .rd_data(rd_data_rows[row][col*TileWidth+:TileWidth]),
-            .wr_en  (wr_en && (wr_row == RowSelectW'(row))),
-            .wr_addr(TileAddrW'(wr_addr)),
-            .wr_data(wr_data_padded[col*TileWidth+:TileWidth])
+            .rd_en  (group_rd_en_q[Group] && (row_of(group_rd_addr_q[Group]) == RowSelectW'(row))),
+            .rd_addr(TileAddrW'(group_rd_addr_q[Group])),
+            .rd_data(macro_rd_data[row][col*TileWidth+:TileWidth]),
+            .wr_en  (group_wr_en_q[Group] && (row_of(group_wr_addr_q[Group]) == RowSelectW'(row))),
+            .wr_addr(TileAddrW'(group_wr_addr_q[Group])),
+            .wr_data(group_wr_data_q[Group][GroupCol*TileWidth+:TileWidth])
         );
       end
     end
 
-    assign rd_data = rd_data_rows[rd_row_q][WIDTH-1:0];
+    // READ MULTIPLEXER
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      localparam int unsigned SliceLow = slice * SliceWidth;
+      localparam int unsigned SliceBits = (WIDTH - SliceLow < SliceWidth) ? WIDTH - SliceLow : SliceWidth;
+
+      logic [SliceBits-1:0] slice_word;
+
+      always_ff @(posedge clk) begin
+        slice_read_q[slice] <= rd_en;
+        slice_row_q[slice] <= row_of(rd_addr);
+        slice_load_q[slice] <= slice_read_q[slice];
+        for (int row = 0; row < TileRows; row++) begin
+          slice_select_q[slice][row] <= (slice_row_q[slice] == RowSelectW'(row));
+        end
+      end
+
+      always_comb begin
+        slice_word = '0;
+        for (int row = 0; row < TileRows; row++) begin
+          slice_word |= macro_rd_data[row][SliceLow+:SliceBits] & {SliceBits{slice_select_q[slice][row]}};
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (slice_load_q[slice]) begin
+          read_word_q[SliceLow+:SliceBits] <= slice_word;
+        end
+      end
+    end
 
   end else begin : g_flops
 `else
@@ -75,16 +151,60 @@ module kfs_ram_1r1w #(
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
+    logic rd_en_q;
+    logic [ADDR_W-1:0] rd_addr_q;
+    logic wr_en_q;
+    logic [ADDR_W-1:0] wr_addr_q;
+    logic [WIDTH-1:0] wr_data_q;
+    logic array_read_q;
+    logic [WIDTH-1:0] array_word_q;
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
+      rd_en_q <= rd_en;
+      rd_addr_q <= rd_addr;
+      wr_en_q <= wr_en;
+      wr_addr_q <= wr_addr;
+      wr_data_q <= wr_data;
+    end
+
+    always_ff @(posedge clk) begin
+      array_read_q <= rd_en_q;
+      if (wr_en_q) begin
+        mem[wr_addr_q] <= wr_data_q;
       end
-      if (rd_en) begin
-        rd_data <= mem[rd_addr];
+      if (rd_en_q) begin
+        array_word_q <= mem[rd_addr_q];
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (array_read_q) begin
+        read_word_q <= array_word_q;
+      end
+    end
+
+  end
+
+  // EXTRA READ STAGES
+  if (ExtraStages == 0) begin : g_no_extra
+    assign rd_data = read_word_q;
+  end else begin : g_extra
+    logic [READ_LATENCY-2:0] read_issued_q;  // bit i: a read was issued i + 1 cycles ago
+    logic [ExtraStages-1:0][WIDTH-1:0] extra_word_q;
+
+    always_ff @(posedge clk) begin
+      read_issued_q <= {read_issued_q[READ_LATENCY-3:0], rd_en};
+      if (read_issued_q[MinReadLatency-1]) begin
+        extra_word_q[0] <= read_word_q;
+      end
+      for (int stage = 1; stage < ExtraStages; stage++) begin
+        if (read_issued_q[MinReadLatency-1+stage]) begin
+          extra_word_q[stage] <= extra_word_q[stage-1];
+        end
+      end
+    end
+
+    assign rd_data = extra_word_q[ExtraStages-1];
   end
 
 endmodule

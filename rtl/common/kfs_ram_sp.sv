@@ -1,7 +1,8 @@
-// Single-port RAM wrapper, one-cycle read latency, no write mask.
+// Single-port RAM wrapper with registered ports and a registered read multiplexer, no write mask.
 module kfs_ram_sp #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
+    parameter int unsigned READ_LATENCY = kfs_pkg::RAM_READ_LATENCY,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -12,9 +13,19 @@ module kfs_ram_sp #(
     output logic [ WIDTH-1:0] rdata   // holds the last read word
 );
 
-  // A write returns no read data, so rdata keeps its last read value as the
-  // macros do. Small arrays stay in flops, and simulation without
-  // KFS_ASAP7_MACROS uses the flop array for every size.
+  // Port register, array and read register take one cycle each
+  localparam int unsigned MinReadLatency = 3;
+  localparam int unsigned ExtraStages = (READ_LATENCY > MinReadLatency) ? READ_LATENCY - MinReadLatency : 0;
+
+  if (READ_LATENCY < MinReadLatency) begin : g_latency_check
+    $error("kfs_ram_sp: READ_LATENCY %0d is below the %0d cycles of the tiling", READ_LATENCY,
+           MinReadLatency);
+  end
+
+  // The wrapper has no reset. Its pipeline follows the caller's en within three
+  // cycles, so it is flushed while the caller is held in reset.
+  logic [WIDTH-1:0] read_word_q;
+
 `ifdef KFS_ASAP7_MACROS
   if (WIDTH * DEPTH > kfs_macro_pkg::FLOP_ARRAY_MAX) begin : g_macros
 
@@ -27,41 +38,104 @@ module kfs_ram_sp #(
     localparam int unsigned TileAddrW = $clog2(TileDepth);
     localparam int unsigned RowSelectW = (TileRows > 1) ? $clog2(TileRows) : 1;
 
-    logic [TileCols*TileWidth-1:0] wdata_padded;
-    logic [TileRows-1:0][TileCols*TileWidth-1:0] rdata_rows;
-    logic [RowSelectW-1:0] row_select;
-    logic [RowSelectW-1:0] read_row_q;
+    // Each block of at most 32 macros gets its own copy of the port registers.
+    // A copy then needs one level of buffers under the fanout limit of 16, and
+    // the caller's nets still drive only a few copies.
+    localparam int unsigned GroupMacros = kfs_macro_pkg::GROUP_MACROS;
+    localparam int unsigned GroupRows = (TileRows < GroupMacros) ? TileRows : GroupMacros;
+    localparam int unsigned GroupColsMax = GroupMacros / GroupRows;
+    localparam int unsigned GroupCols = (TileCols < GroupColsMax) ? TileCols : GroupColsMax;
+    localparam int unsigned RowGroups = (TileRows + GroupRows - 1) / GroupRows;
+    localparam int unsigned ColGroups = (TileCols + GroupCols - 1) / GroupCols;
+    localparam int unsigned Groups = RowGroups * ColGroups;
+    localparam int unsigned GroupWidth = GroupCols * TileWidth;
 
-    assign wdata_padded = {{(TileCols * TileWidth - WIDTH) {1'b0}}, wdata};
+    // One-hot row selects are kept per slice of the read word
+    localparam int unsigned SliceWidth = kfs_macro_pkg::READ_SLICE_WIDTH;
+    localparam int unsigned Slices = (WIDTH + SliceWidth - 1) / SliceWidth;
 
-    if (TileRows > 1) begin : g_row_select
-      assign row_select = RowSelectW'(addr >> TileAddrW);
-    end else begin : g_one_row
-      assign row_select = '0;
-    end
+    logic [ColGroups*GroupWidth-1:0] wdata_padded;
+    logic [Groups-1:0] group_en_q;
+    logic [Groups-1:0] group_we_q;
+    logic [Groups-1:0][ADDR_W-1:0] group_addr_q;
+    logic [Groups-1:0][GroupWidth-1:0] group_wdata_q;
+    logic [TileRows-1:0][TileCols*TileWidth-1:0] macro_rdata;
+    logic [Slices-1:0] slice_read_q;
+    logic [Slices-1:0][RowSelectW-1:0] slice_row_q;
+    logic [Slices-1:0] slice_load_q;
+    logic [Slices-1:0][TileRows-1:0] slice_select_q;
 
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row_q <= row_select;
+    function automatic logic [RowSelectW-1:0] row_of(logic [ADDR_W-1:0] address);
+      if (TileRows > 1) begin
+        return RowSelectW'(address >> TileAddrW);
+      end
+      return '0;
+    endfunction
+
+    assign wdata_padded = (ColGroups * GroupWidth)'(wdata);
+
+    // PORT REGISTERS
+    // They load every cycle, because an enable would put the caller's en on
+    // every copy of the address and write data.
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      localparam int unsigned ColGroup = group % ColGroups;
+
+      always_ff @(posedge clk) begin
+        group_en_q[group] <= en;
+        group_we_q[group] <= we;
+        group_addr_q[group] <= addr;
+        group_wdata_q[group] <= wdata_padded[ColGroup*GroupWidth+:GroupWidth];
       end
     end
 
+    // MACRO ARRAY
     for (genvar row = 0; row < TileRows; row++) begin : g_row
       for (genvar col = 0; col < TileCols; col++) begin : g_col
+        localparam int unsigned Group = (row / GroupRows) * ColGroups + col / GroupCols;
+        localparam int unsigned GroupCol = col % GroupCols;
+
         kfs_ram_sp_macro #(
             .SHAPE(Shape)
         ) u_macro (
             .clk  (clk),
-            .ce   (en && (row_select == RowSelectW'(row))),
-            .we   (we),
-            .addr (TileAddrW'(addr)),
-            .wdata(wdata_padded[col*TileWidth+:TileWidth]),
-            .rdata(rdata_rows[row][col*TileWidth+:TileWidth])
+            .ce   (group_en_q[Group] && (row_of(group_addr_q[Group]) == RowSelectW'(row))),
+            .we   (group_we_q[Group]),
+            .addr (TileAddrW'(group_addr_q[Group])),
+            .wdata(group_wdata_q[Group][GroupCol*TileWidth+:TileWidth]),
+            .rdata(macro_rdata[row][col*TileWidth+:TileWidth])
         );
       end
     end
 
-    assign rdata = rdata_rows[read_row_q][WIDTH-1:0];
+    // READ MULTIPLEXER
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      localparam int unsigned SliceLow = slice * SliceWidth;
+      localparam int unsigned SliceBits = (WIDTH - SliceLow < SliceWidth) ? WIDTH - SliceLow : SliceWidth;
+
+      logic [SliceBits-1:0] slice_word;
+
+      always_ff @(posedge clk) begin
+        slice_read_q[slice] <= en && !we;
+        slice_row_q[slice] <= row_of(addr);
+        slice_load_q[slice] <= slice_read_q[slice];
+        for (int row = 0; row < TileRows; row++) begin
+          slice_select_q[slice][row] <= (slice_row_q[slice] == RowSelectW'(row));
+        end
+      end
+
+      always_comb begin
+        slice_word = '0;
+        for (int row = 0; row < TileRows; row++) begin
+          slice_word |= macro_rdata[row][SliceLow+:SliceBits] & {SliceBits{slice_select_q[slice][row]}};
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (slice_load_q[slice]) begin
+          read_word_q[SliceLow+:SliceBits] <= slice_word;
+        end
+      end
+    end
 
   end else begin : g_flops
 `else
@@ -70,17 +144,59 @@ module kfs_ram_sp #(
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
+    logic en_q;
+    logic we_q;
+    logic [ADDR_W-1:0] addr_q;
+    logic [WIDTH-1:0] wdata_q;
+    logic array_read_q;
+    logic [WIDTH-1:0] array_word_q;
 
     always_ff @(posedge clk) begin
-      if (en) begin
-        if (we) begin
-          mem[addr] <= wdata;
+      en_q <= en;
+      we_q <= we;
+      addr_q <= addr;
+      wdata_q <= wdata;
+    end
+
+    always_ff @(posedge clk) begin
+      array_read_q <= en_q && !we_q;
+      if (en_q) begin
+        if (we_q) begin
+          mem[addr_q] <= wdata_q;
         end else begin
-          rdata <= mem[addr];
+          array_word_q <= mem[addr_q];
         end
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (array_read_q) begin
+        read_word_q <= array_word_q;
+      end
+    end
+
+  end
+
+  // EXTRA READ STAGES
+  if (ExtraStages == 0) begin : g_no_extra
+    assign rdata = read_word_q;
+  end else begin : g_extra
+    logic [READ_LATENCY-2:0] read_issued_q;  // bit i: a read was issued i + 1 cycles ago
+    logic [ExtraStages-1:0][WIDTH-1:0] extra_word_q;
+
+    always_ff @(posedge clk) begin
+      read_issued_q <= {read_issued_q[READ_LATENCY-3:0], en && !we};
+      if (read_issued_q[MinReadLatency-1]) begin
+        extra_word_q[0] <= read_word_q;
+      end
+      for (int stage = 1; stage < ExtraStages; stage++) begin
+        if (read_issued_q[MinReadLatency-1+stage]) begin
+          extra_word_q[stage] <= extra_word_q[stage-1];
+        end
+      end
+    end
+
+    assign rdata = extra_word_q[ExtraStages-1];
   end
 
 endmodule

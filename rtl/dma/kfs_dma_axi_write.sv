@@ -52,7 +52,13 @@ module kfs_dma_axi_write
 );
 
   localparam int unsigned QUEUE_DEPTH = AXI_OUTSTANDING_MAX;
-  localparam int unsigned OUT_DEPTH = 4;
+  // A credit of the output queue comes back RAM_READ_LATENCY + 2 cycles after
+  // its read, so the queue holds eight words to keep up with a WREADY that
+  // stays high.
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_COUNT_W = OUT_PTR_W + 1;
+  localparam int unsigned INFLIGHT = RAM_READ_LATENCY;
   localparam int unsigned WRITE_AHEAD = 3;  // bursts accepted ahead of their write data
 
   typedef struct packed {
@@ -198,28 +204,28 @@ module kfs_dma_axi_write
   end
 
   // WRITE DATA ENGINE
-  // Reads return two cycles after the request, so a request is issued only
-  // while the output queue has room for every read already in flight.
-  logic                          burst_active_q;
-  write_entry_t                  burst_q;
-  logic         [           3:0] beat_q;
-  logic                          read_fire;
-  logic                          read_last;
-  logic         [           1:0] inflight_valid_q;
-  logic         [           1:0] inflight_ring_q;
-  logic         [           1:0] inflight_last_q;
-  logic         [           2:0] out_count_q;
-  logic         [           1:0] out_wr_ptr_q;
-  logic         [           1:0] out_rd_ptr_q;
-  logic         [AXI_DATA_W-1:0] out_data_q       [OUT_DEPTH];
-  logic         [ OUT_DEPTH-1:0] out_last_q;
-  logic                          out_push;
-  logic                          out_pop;
-  logic         [           2:0] inflight_count;
+  // Reads return RAM_READ_LATENCY cycles after the request, so a request is
+  // issued only while the output queue has room for every read in flight.
+  logic                           burst_active_q;
+  write_entry_t                   burst_q;
+  logic         [            3:0] beat_q;
+  logic                           read_fire;
+  logic                           read_last;
+  logic         [   INFLIGHT-1:0] inflight_valid_q;
+  logic         [   INFLIGHT-1:0] inflight_ring_q;
+  logic         [   INFLIGHT-1:0] inflight_last_q;
+  logic         [OUT_COUNT_W-1:0] out_count_q;
+  logic         [  OUT_PTR_W-1:0] out_wr_ptr_q;
+  logic         [  OUT_PTR_W-1:0] out_rd_ptr_q;
+  logic         [ AXI_DATA_W-1:0] out_data_q       [OUT_DEPTH];
+  logic         [  OUT_DEPTH-1:0] out_last_q;
+  logic                           out_push;
+  logic                           out_pop;
+  logic         [OUT_COUNT_W-1:0] inflight_count;
 
-  assign inflight_count = 3'(inflight_valid_q[0]) + 3'(inflight_valid_q[1]);
+  assign inflight_count = OUT_COUNT_W'($countones(inflight_valid_q));
   assign write_pop = !burst_active_q && write_wr_ptr_q != write_rd_ptr_q;
-  assign read_fire = burst_active_q && (out_count_q + inflight_count) < 3'(OUT_DEPTH);
+  assign read_fire = burst_active_q && (out_count_q + inflight_count) < OUT_COUNT_W'(OUT_DEPTH);
   assign read_last = beat_q == burst_q.len;
 
   always_comb begin
@@ -248,14 +254,14 @@ module kfs_dma_axi_write
           burst_active_q <= 1'b0;
         end
       end
-      inflight_valid_q <= {inflight_valid_q[0], read_fire};
-      inflight_ring_q  <= {inflight_ring_q[0], burst_q.ring};
-      inflight_last_q  <= {inflight_last_q[0], read_last};
+      inflight_valid_q <= {inflight_valid_q[INFLIGHT-2:0], read_fire};
+      inflight_ring_q  <= {inflight_ring_q[INFLIGHT-2:0], burst_q.ring};
+      inflight_last_q  <= {inflight_last_q[INFLIGHT-2:0], read_last};
     end
   end
 
   // OUTPUT QUEUE
-  assign out_push = inflight_valid_q[1];
+  assign out_push = inflight_valid_q[INFLIGHT-1];
   assign out_pop  = m_axi_wvalid && m_axi_wready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,20 +270,20 @@ module kfs_dma_axi_write
       out_wr_ptr_q <= '0;
       out_rd_ptr_q <= '0;
     end else begin
-      out_count_q <= out_count_q + 3'(out_push) - 3'(out_pop);
+      out_count_q <= out_count_q + OUT_COUNT_W'(out_push) - OUT_COUNT_W'(out_pop);
       if (out_push) begin
-        out_wr_ptr_q <= out_wr_ptr_q + 2'd1;
+        out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
       end
       if (out_pop) begin
-        out_rd_ptr_q <= out_rd_ptr_q + 2'd1;
+        out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_push) begin
-      out_data_q[out_wr_ptr_q] <= read_data[inflight_ring_q[1]];
-      out_last_q[out_wr_ptr_q] <= inflight_last_q[1];
+      out_data_q[out_wr_ptr_q] <= read_data[inflight_ring_q[INFLIGHT-1]];
+      out_last_q[out_wr_ptr_q] <= inflight_last_q[INFLIGHT-1];
     end
   end
 

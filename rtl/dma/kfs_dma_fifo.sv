@@ -27,7 +27,7 @@ module kfs_dma_fifo #(
 
     // READ SIDE
     input  logic              rd_en,
-    output logic [WORD_W-1:0] rd_data  // valid two cycles after rd_en
+    output logic [WORD_W-1:0] rd_data  // valid RAM_READ_LATENCY cycles after rd_en
 );
 
   // POINTERS
@@ -97,12 +97,11 @@ module kfs_dma_fifo #(
   end
 
   // BANKS
-  logic [ BANKS-1:0][WORD_W-1:0] bank_rd_data;
-  logic [ BANKS-1:0][WORD_W-1:0] bank_rd_data_q;
-  logic [ BANKS-1:0]             bank_rd_en;
-  logic [ BANKS-1:0]             bank_rd_en_q;
-  logic [BANK_W-1:0]             rd_bank_s1;
-  logic [BANK_W-1:0]             rd_bank_s2;
+  localparam int unsigned READ_LATENCY = kfs_pkg::RAM_READ_LATENCY;
+
+  logic [     BANKS-1:0][WORD_W-1:0] bank_rd_data;
+  logic [     BANKS-1:0]             bank_rd_en;
+  logic [READ_LATENCY:1][BANK_W-1:0] rd_bank_stage_q;  // index: cycles since the read
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [BANK_W-1:0] offset;
@@ -141,28 +140,14 @@ module kfs_dma_fifo #(
         .wr_addr(row),
         .wr_data(word)
     );
-
-    // Register the macro output before the bank select
-    always_ff @(posedge clk) begin
-      if (bank_rd_en_q[b]) begin
-        bank_rd_data_q[b] <= bank_rd_data[b];
-      end
-    end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_rd_en_q <= '0;
-    end else begin
-      bank_rd_en_q <= bank_rd_en;
-    end
-  end
-
+  // The wrapper registers its read word and holds it, so the bank select
+  // follows the read directly.
   always_ff @(posedge clk) begin
-    rd_bank_s1 <= rd_bank_q;
-    rd_bank_s2 <= rd_bank_s1;
+    rd_bank_stage_q <= {rd_bank_stage_q[READ_LATENCY-1:1], rd_bank_q};
   end
 
-  assign rd_data = bank_rd_data_q[rd_bank_s2];
+  assign rd_data = bank_rd_data[rd_bank_stage_q[READ_LATENCY]];
 
 endmodule

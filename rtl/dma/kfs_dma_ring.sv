@@ -43,7 +43,7 @@ module kfs_dma_ring
     input  logic                  read_valid,
     input  logic                  read_header,
     input  logic [           2:0] read_header_word,
-    output logic [AXI_DATA_W-1:0] read_data,         // two cycles after read_valid
+    output logic [AXI_DATA_W-1:0] read_data,         // RAM_READ_LATENCY cycles after read_valid
 
     // RESPONSES
     input logic publish,  // OKAY response to the last burst of the oldest record
@@ -211,16 +211,15 @@ module kfs_dma_ring
   // HEADER SLOTS
   // Two headers wait for the bus. They are read in record order, so the
   // oldest slot is always the one being sent.
-  logic [           1:0][HEADER_W-1:0] header_q;
-  logic [           1:0]               header_count_q;
-  logic                                header_wr_ptr_q;
-  logic                                header_rd_ptr_q;
-  logic                                header_push;
-  logic                                header_pop;
-  logic [AXI_DATA_W-1:0]               header_word_s1;
-  logic [AXI_DATA_W-1:0]               header_word_s2;
-  logic                                read_header_s1;
-  logic                                read_header_s2;
+  logic [               1:0][  HEADER_W-1:0] header_q;
+  logic [               1:0]                 header_count_q;
+  logic                                      header_wr_ptr_q;
+  logic                                      header_rd_ptr_q;
+  logic                                      header_push;
+  logic                                      header_pop;
+  // Header words take the same number of cycles as FIFO words
+  logic [RAM_READ_LATENCY:1][AXI_DATA_W-1:0] header_out_q;  // index: cycles since the read
+  logic [RAM_READ_LATENCY:1]                 read_header_q;
 
   assign header_free = header_count_q != 2'd2;
   assign header_push = close_valid && !close_aborted;
@@ -231,11 +230,9 @@ module kfs_dma_ring
       header_count_q  <= '0;
       header_wr_ptr_q <= 1'b0;
       header_rd_ptr_q <= 1'b0;
-      read_header_s1  <= 1'b0;
-      read_header_s2  <= 1'b0;
+      read_header_q   <= '0;
     end else begin
-      read_header_s1 <= read_header;
-      read_header_s2 <= read_header_s1;
+      read_header_q <= {read_header_q[RAM_READ_LATENCY-1:1], read_header};
       if (fifo_flush) begin
         header_count_q  <= '0;
         header_wr_ptr_q <= 1'b0;
@@ -256,11 +253,13 @@ module kfs_dma_ring
     if (header_push) begin
       header_q[header_wr_ptr_q] <= HEADER_W'(close_header);
     end
-    header_word_s1 <= header_q[header_rd_ptr_q][read_header_word*AXI_DATA_W+:AXI_DATA_W];
-    header_word_s2 <= header_word_s1;
+    header_out_q <= {
+      header_out_q[RAM_READ_LATENCY-1:1],
+      header_q[header_rd_ptr_q][read_header_word*AXI_DATA_W+:AXI_DATA_W]
+    };
   end
 
-  assign read_data = read_header_s2 ? header_word_s2 : fifo_rd_data;
+  assign read_data = read_header_q[RAM_READ_LATENCY] ? header_out_q[RAM_READ_LATENCY] : fifo_rd_data;
 
   // RECOVERY AND RING START
   typedef enum logic [2:0] {

@@ -13,10 +13,11 @@ module kfs_fft_delay #(
   if (DEPTH >= RAM_MIN_DEPTH) begin : g_ram
     // SINGLE-PORT RAM
     // Two input words are paired into one RAM word. Even cycles read, odd
-    // cycles write, and the read word is registered before use. The hold
-    // register and the output register add two cycles, so the RAM holds
-    // DEPTH/2-1 words.
-    localparam int unsigned WORDS = DEPTH / 2 - 1;
+    // cycles write, and the read word is registered before use. The read
+    // latency and the output register add RAM_READ_LATENCY + 1 cycles, so the
+    // RAM holds (DEPTH - RAM_READ_LATENCY - 1) / 2 words.
+    localparam int unsigned READ_LATENCY = kfs_pkg::RAM_READ_LATENCY;
+    localparam int unsigned WORDS = (DEPTH - READ_LATENCY - 1) / 2;
     localparam int unsigned ADDR_W = $clog2(WORDS);
 
     localparam int unsigned SELECT_COPIES = 8;
@@ -24,6 +25,11 @@ module kfs_fft_delay #(
 
     if (WIDTH % SELECT_COPIES != 0) begin : g_width_check
       $error("kfs_fft_delay: WIDTH must be a multiple of %0d", SELECT_COPIES);
+    end
+
+    // The read word must leave on the parity it was written on
+    if (READ_LATENCY % 2 == 0) begin : g_latency_check
+      $error("kfs_fft_delay: an even RAM read latency of %0d is not supported", READ_LATENCY);
     end
 
     logic                     odd_q;

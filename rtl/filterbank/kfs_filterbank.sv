@@ -388,32 +388,43 @@ module kfs_filterbank
   logic                                      launch_final;
   logic       [      SLOTS-1:0][VALUE_W-1:0] launch_word;
 
+  logic                                      launch_next;
+  logic       [WORD_ADDR_W-1:0]              launch_next_addr;
+
+  assign launch_next      = s4_emit & word_complete & s4_ctx.enable;
+  assign launch_next_addr = WORD_ADDR_W'(s4_output >> 3);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       launch_valid <= 1'b0;
     end else begin
-      launch_valid <= s4_emit & word_complete & s4_ctx.enable;
+      launch_valid <= launch_next;
     end
   end
 
   always_ff @(posedge clk) begin
     launch_ctx       <= s4_ctx;
-    launch_word_addr <= WORD_ADDR_W'(s4_output >> 3);
-    launch_final     <= WORD_ADDR_W'(s4_output >> 3) == (LAST_WORD >> s4_ctx.channel_log2);
+    launch_word_addr <= launch_next_addr;
+    launch_final     <= launch_next_addr == (LAST_WORD >> s4_ctx.channel_log2);
     launch_word      <= word_next;
   end
 
   // ACCUMULATOR RAM
-  // Reads happen on the launch cycle and writes three cycles later. Words are
-  // launched on every second cycle at most, always on the same beat parity,
-  // so a read and a write never meet.
+  // Reads are issued one cycle before the launch, so that the word arrives at
+  // r2 after the RAM read latency, and writes go four cycles after the
+  // launch. Words are launched on every second cycle at most, always on the
+  // same beat parity, so a read and a write never meet.
   logic                              acc_read;
   logic                              acc_write;
   logic [WORD_ADDR_W-1:0]            acc_write_addr;
   logic [      SLOTS-1:0][SUM_W-1:0] acc_write_data;
   logic [      SLOTS-1:0][SUM_W-1:0] acc_read_data;
 
-  assign acc_read = launch_valid & ~launch_ctx.first;
+  if (RAM_READ_LATENCY != 3) begin : g_latency_check
+    $error("kfs_filterbank: the RAM read stage is placed for a read latency of 3");
+  end
+
+  assign acc_read = launch_next & ~s4_ctx.first;
 
   kfs_ram_sp #(
       .WIDTH(SLOTS * SUM_W),
@@ -422,7 +433,7 @@ module kfs_filterbank
       .clk  (clk),
       .en   (acc_read | acc_write),
       .we   (acc_write),
-      .addr (acc_write ? acc_write_addr : launch_word_addr),
+      .addr (acc_write ? acc_write_addr : launch_next_addr),
       .wdata(acc_write_data),
       .rdata(acc_read_data)
   );
@@ -435,7 +446,7 @@ module kfs_filterbank
   logic [      SLOTS-1:0][ENTRY_W-1:0] table_ram_wdata;
   logic [      SLOTS-1:0][ENTRY_W-1:0] gain_read_data;
 
-  assign gain_read = launch_valid & launch_ctx.last;
+  assign gain_read = launch_next & s4_ctx.last;
 
   kfs_ram_sp #(
       .WIDTH(SLOTS * ENTRY_W),
@@ -444,7 +455,7 @@ module kfs_filterbank
       .clk  (clk),
       .en   (gain_read | table_ram_en),
       .we   (~gain_read & table_ram_we),
-      .addr (gain_read ? launch_word_addr : table_ram_addr),
+      .addr (gain_read ? launch_next_addr : table_ram_addr),
       .wdata(table_ram_wdata),
       .rdata(gain_read_data)
   );
@@ -460,24 +471,27 @@ module kfs_filterbank
   logic       [WORD_ADDR_W-1:0]              r2_word_addr;
   logic                                      r2_final;
   logic       [      SLOTS-1:0][VALUE_W-1:0] r2_word;
-  logic       [      SLOTS-1:0][  SUM_W-1:0] r2_acc;
-  logic       [      SLOTS-1:0][ENTRY_W-1:0] r2_gain;
   logic                                      r3_valid;
   frame_ctx_t                                r3_ctx;
   logic       [WORD_ADDR_W-1:0]              r3_word_addr;
   logic                                      r3_final;
   logic       [      SLOTS-1:0][  SUM_W-1:0] r3_sum;
   logic       [      SLOTS-1:0][ENTRY_W-1:0] r3_gain;
+  logic                                      r4_write;
+  logic       [WORD_ADDR_W-1:0]              r4_word_addr;
+  logic       [      SLOTS-1:0][  SUM_W-1:0] r4_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
       r2_valid <= 1'b0;
       r3_valid <= 1'b0;
+      r4_write <= 1'b0;
     end else begin
       r1_valid <= launch_valid;
       r2_valid <= r1_valid;
       r3_valid <= r2_valid;
+      r4_write <= r3_valid & ~r3_ctx.last;
     end
   end
 
@@ -491,21 +505,22 @@ module kfs_filterbank
     r2_word_addr <= r1_word_addr;
     r2_final     <= r1_final;
     r2_word      <= r1_word;
-    r2_acc       <= acc_read_data;
-    r2_gain      <= gain_read_data;
 
     r3_ctx       <= r2_ctx;
     r3_word_addr <= r2_word_addr;
     r3_final     <= r2_final;
-    r3_gain      <= r2_gain;
+    r3_gain      <= gain_read_data;
     for (int i = 0; i < SLOTS; i++) begin
-      r3_sum[i] <= (r2_ctx.first ? '0 : r2_acc[i]) + SUM_W'(r2_word[i]);
+      r3_sum[i] <= (r2_ctx.first ? '0 : acc_read_data[i]) + SUM_W'(r2_word[i]);
     end
+
+    r4_word_addr <= r3_word_addr;
+    r4_sum       <= r3_sum;
   end
 
-  assign acc_write      = r3_valid & ~r3_ctx.last;
-  assign acc_write_addr = r3_word_addr;
-  assign acc_write_data = r3_sum;
+  assign acc_write      = r4_write;
+  assign acc_write_addr = r4_word_addr;
+  assign acc_write_data = r4_sum;
 
   // SERIALIZER
   // A finished word leaves as two beats of four output channels.

@@ -24,12 +24,15 @@ module kfs_filterbank_table
   localparam int unsigned INDEX_W = LOG2_POINTS - 1;
   localparam int unsigned GAIN_W = 15;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STATE_IDLE,
     STATE_READ,
+    STATE_WAIT,
     STATE_CAPTURE,
     STATE_WRITE
   } state_e;
+
+  localparam int unsigned WAIT_W = $clog2(RAM_READ_LATENCY);
 
   // REQUEST DECODE
   // The cycle after done is skipped, because control still shows the old
@@ -45,6 +48,7 @@ module kfs_filterbank_table
   logic                                 request;
   logic                                 in_range;
   logic   [   ENTRY_W-1:0]              request_entry;
+  logic   [    WAIT_W-1:0]              wait_q;  // cycles left until the read word arrives
 
   assign request = table_req.valid & (table_req.table_id == TABLE_FB_GAIN) & ~done_q;
   assign in_range = (table_req.index >> INDEX_W) == '0;
@@ -54,6 +58,7 @@ module kfs_filterbank_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= STATE_IDLE;
+      wait_q  <= '0;
       done_q  <= 1'b0;
       error_q <= 1'b0;
     end else begin
@@ -72,7 +77,15 @@ module kfs_filterbank_table
         end
         STATE_READ: begin
           if (!port_busy) begin
+            state_q <= STATE_WAIT;
+            wait_q  <= WAIT_W'(RAM_READ_LATENCY - 2);
+          end
+        end
+        STATE_WAIT: begin
+          if (wait_q == '0) begin
             state_q <= STATE_CAPTURE;
+          end else begin
+            wait_q <= wait_q - 1'b1;
           end
         end
         STATE_CAPTURE: begin

@@ -33,7 +33,9 @@ module kfs_integrator
   logic release_stop_q;
   logic [PASS_BEAT_W-1:0] pass_beat_q;
   logic [PASS_BEAT_W-1:0] pass_beat;
+  logic [PASS_BEAT_W-1:0] pass_beat_s0;  // beat at the input port, for the RAM read
   logic [WORD_W-1:0] word;
+  logic [WORD_W-1:0] word_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,6 +63,8 @@ module kfs_integrator
 
   assign pass_beat = release_q.pass_start ? '0 : pass_beat_q + 1'b1;
   assign word = {release_q.block, pass_beat[PASS_BEAT_W-1:1]};
+  assign pass_beat_s0 = sk_integrator_release.pass_start ? '0 : pass_beat + 1'b1;
+  assign word_s0 = {sk_integrator_release.block, pass_beat_s0[PASS_BEAT_W-1:1]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,27 +121,33 @@ module kfs_integrator
   end
 
   // INTEGRATOR RAM
-  // Reads on even beats at stage 1, writes of both halves on odd beats at
-  // stage 5, so the two never meet within a release stream.
+  // Reads on even beats at the input port (stage 0), so that the word arrives
+  // at stage 3 after the RAM read latency. Writes of both halves go on odd
+  // beats at stage 6, an even distance from the read, so the two never meet
+  // within a release stream.
   logic ram_read;
   logic ram_write;
   logic [WORD_W-1:0] ram_addr;
   kfs_dump_data_t [1:0] ram_wdata;
   kfs_dump_data_t [1:0] ram_rdata;
-  kfs_dump_data_t [1:0] ram_rdata_s3;
   kfs_dump_data_t old_s4;
   kfs_dump_data_t new_s5;
   kfs_dump_data_t new_s6;
-  logic [WORD_W-1:0] word_q[2:5];
-  logic [5:2] odd_q;
-  logic [5:2] valid_q;
+  kfs_dump_data_t new_s7;
+  logic [WORD_W-1:0] word_q[2:6];
+  logic [6:2] odd_q;
+  logic [6:2] valid_q;
   logic [5:2] first_q;
   kfs_release_channel_t [CHANNELS_PER_CYCLE-1:0] channel_q[2:4];
 
-  assign ram_read  = release_q.valid & ~pass_beat[0];
-  assign ram_write = valid_q[5] & odd_q[5] & ~ram_read;
-  assign ram_addr  = ram_read ? word : word_q[5];
-  assign ram_wdata = {new_s5, new_s6};
+  if (RAM_READ_LATENCY != 3) begin : g_latency_check
+    $error("kfs_integrator: the RAM read stage is placed for a read latency of 3");
+  end
+
+  assign ram_read  = sk_integrator_release.valid & ~pass_beat_s0[0];
+  assign ram_write = valid_q[6] & odd_q[6] & ~ram_read;
+  assign ram_addr  = ram_read ? word_s0 : word_q[6];
+  assign ram_wdata = {new_s6, new_s7};
 
   kfs_ram_sp #(
       .WIDTH($bits(kfs_dump_data_t) * 2),
@@ -155,7 +165,7 @@ module kfs_integrator
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[4:2], release_q.valid};
+      valid_q <= {valid_q[5:2], release_q.valid};
     end
   end
 
@@ -164,15 +174,16 @@ module kfs_integrator
     odd_q[2] <= pass_beat[0];
     first_q[2] <= release_q.integ_first;
     channel_q[2] <= release_q.channel;
+    for (int s = 3; s <= 6; s++) begin
+      word_q[s] <= word_q[s-1];
+      odd_q[s]  <= odd_q[s-1];
+    end
     for (int s = 3; s <= 5; s++) begin
-      word_q[s]  <= word_q[s-1];
-      odd_q[s]   <= odd_q[s-1];
       first_q[s] <= first_q[s-1];
     end
     channel_q[3] <= channel_q[2];
     channel_q[4] <= channel_q[3];
-    ram_rdata_s3 <= ram_rdata;
-    old_s4 <= ram_rdata_s3[odd_q[3]];
+    old_s4 <= ram_rdata[odd_q[3]];
   end
 
   // WORD UPDATE
@@ -193,6 +204,7 @@ module kfs_integrator
       end
     end
     new_s6 <= new_s5;
+    new_s7 <= new_s6;
   end
 
   // INTEGRATION COUNTS PER CHANNEL BLOCK

@@ -137,12 +137,27 @@ module kfs_pfb
   coef_row_t             staging_q;
   coef_row_t             staging_next;
 
+  // READ-AHEAD ROW
+  // Reads are issued RAM_READ_LATENCY - 1 cycles ahead of their beat, at the
+  // row that beat will have. Rows run on without a gap inside a run, and the
+  // first beats of a run read ahead wrongly only in the warm-up frames, whose
+  // taps are shifted out before the first emitted frame.
+  localparam int unsigned READ_AHEAD = RAM_READ_LATENCY - 1;
+
+  if (READ_AHEAD % 2 != 0) begin : g_latency_check
+    $error("kfs_pfb: RAM_READ_LATENCY - 1 must be even, so that reads stay on even rows");
+  end
+
+  logic [ROW_W-1:0] ahead_row;
+  assign ahead_row = in_row_q + ROW_W'(READ_AHEAD);
+
   // TAP MEMORY
-  // Even frame cycles read a row pair and odd cycles write it back shifted by
-  // one frame. The write data is pure wiring from the RAM output, which holds
-  // the pair read on the even cycle.
-  tap_word_t             tap_rdata;
-  tap_word_t             tap_wdata;
+  // Even frame cycles read the row pair of the read-ahead row, and odd cycles
+  // write back the pair of the current row shifted by one frame. The write
+  // data is pure wiring from the RAM output, which holds the pair read for
+  // the even row before it.
+  tap_word_t tap_rdata;
+  tap_word_t tap_wdata;
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
@@ -160,7 +175,7 @@ module kfs_pfb
       .clk  (clk),
       .en   (in_beat_q.valid),
       .we   (in_row_q[0]),
-      .addr (in_row_q[ROW_W-1:1]),
+      .addr (in_row_q[0] ? in_row_q[ROW_W-1:1] : ahead_row[ROW_W-1:1]),
       .wdata(tap_wdata),
       .rdata(tap_rdata)
   );
@@ -174,13 +189,13 @@ module kfs_pfb
   logic      [       1:0][PAIR_W-1:0] coef_addr;
   coef_row_t [       1:0]             coef_rdata;
 
-  assign mirror_pair = ~in_row_q[ROW_W-1:1];
+  assign mirror_pair = ~ahead_row[ROW_W-1:1];
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       coef_en[bank]   = in_beat_q.valid;
       coef_we[bank]   = 1'b0;
-      coef_addr[bank] = (in_row_q[0] == bank[0]) ? in_row_q[ROW_W-1:1] : mirror_pair;
+      coef_addr[bank] = (ahead_row[0] == bank[0]) ? ahead_row[ROW_W-1:1] : mirror_pair;
       if (table_write_row || table_read) begin
         coef_en[bank]   = (table_row[0] == bank[0]);
         coef_we[bank]   = table_write_row;
@@ -339,23 +354,23 @@ module kfs_pfb
   // pipeline, because the coefficient RAMs are read on every beat.
   localparam int unsigned INDEX_W = LOG2_POINTS + 1;
 
-  logic                  table_hit;
-  logic                  table_answered_q;
-  logic                  table_busy;
-  logic                  table_in_range;
-  logic [   INDEX_W-1:0] table_index;
-  logic                  table_tap;
-  logic [LOG2_LANES-1:0] table_lane;
-  logic                  read_pending_q;
-  logic                  read_bank_q;
-  logic                  read_tap_q;
-  logic [LOG2_LANES-1:0] read_lane_q;
-  logic                  done_q;
-  logic                  error_q;
-  logic [APB_DATA_W-1:0] rdata_q;
+  logic                        table_hit;
+  logic                        table_answered_q;
+  logic                        table_busy;
+  logic                        table_in_range;
+  logic [         INDEX_W-1:0] table_index;
+  logic                        table_tap;
+  logic [      LOG2_LANES-1:0] table_lane;
+  logic [RAM_READ_LATENCY-1:0] read_pending_q;  // bit i: read issued i + 1 cycles ago
+  logic                        read_bank_q;
+  logic                        read_tap_q;
+  logic [      LOG2_LANES-1:0] read_lane_q;
+  logic                        done_q;
+  logic                        error_q;
+  logic [      APB_DATA_W-1:0] rdata_q;
 
   assign table_hit = table_req.valid & (table_req.table_id == TABLE_PFB_COEF) & !table_answered_q
-                   & !read_pending_q & !done_q;
+                   & !(|read_pending_q) & !done_q;
   logic pipeline_valid;
 
   always_comb begin
@@ -389,13 +404,13 @@ module kfs_pfb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_answered_q <= 1'b0;
-      read_pending_q   <= 1'b0;
+      read_pending_q   <= '0;
       done_q           <= 1'b0;
       error_q          <= 1'b0;
     end else begin
       done_q         <= 1'b0;
       error_q        <= 1'b0;
-      read_pending_q <= 1'b0;
+      read_pending_q <= {read_pending_q[RAM_READ_LATENCY-2:0], 1'b0};
       if (!table_req.valid) begin
         table_answered_q <= 1'b0;
       end else if (done_q) begin
@@ -408,10 +423,10 @@ module kfs_pfb
         end else if (table_req.write) begin
           done_q <= 1'b1;
         end else begin
-          read_pending_q <= 1'b1;
+          read_pending_q[0] <= 1'b1;
         end
       end
-      if (read_pending_q) begin
+      if (read_pending_q[RAM_READ_LATENCY-1]) begin
         done_q <= 1'b1;
       end
     end
@@ -423,7 +438,7 @@ module kfs_pfb
       read_tap_q  <= table_tap;
       read_lane_q <= table_lane;
     end
-    if (read_pending_q) begin
+    if (read_pending_q[RAM_READ_LATENCY-1]) begin
       rdata_q <= APB_DATA_W'(coef_rdata[read_bank_q][read_tap_q][read_lane_q]);
     end else if (table_hit) begin
       rdata_q <= '0;

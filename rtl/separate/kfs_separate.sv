@@ -208,16 +208,16 @@ module kfs_separate
     end
   end
 
-  // STAGE 2, READ
+  // STAGE 2, WRITE
+  // The banks are read from the stage 1 addresses and written from stage 2,
+  // so that the read word arrives at stage 4 after the RAM read latency. A
+  // slot is written one cycle after it was read, so no bank ever reads and
+  // writes one word in the same cycle.
   logic                                            s2_write;
   logic                                            s2_read;
   logic                                            s2_start;
   logic                                            s2_end;
-  bank_addr_t  [HALVES-1:0][BANKS-1:0]             s2_read_addr;
   bank_t       [HALVES-1:0][BANKS-1:0]             s2_read_bank;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  bank_t       [HALVES-1:0][BANKS-1:0]             s2_write_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
   bank_addr_t  [HALVES-1:0][BANKS-1:0]             s2_write_addr;
   logic        [HALVES-1:0][BANKS-1:0][WORD_W-1:0] s2_write_data;
   kfs_tag_t                                        s2_tag;
@@ -238,36 +238,27 @@ module kfs_separate
   end
 
   always_ff @(posedge clk) begin
-    s2_read_addr  <= bank_read_addr;
     s2_read_bank  <= read_bank;
-    s2_write_bank <= write_bank;
     s2_write_addr <= bank_write_addr;
     s2_write_data <= bank_write_data;
     s2_tag        <= s1_tag;
     s2_status     <= s1_status;
   end
 
-  // STAGE 3, WRITE
-  // A slot is written one cycle after it was read, so no bank ever reads and
-  // writes one word in the same cycle.
-  logic                                            s3_write;
-  logic                                            s3_read;
-  logic                                            s3_start;
-  logic                                            s3_end;
-  bank_t       [HALVES-1:0][BANKS-1:0]             s3_read_bank;
-  bank_addr_t  [HALVES-1:0][BANKS-1:0]             s3_write_addr;
-  logic        [HALVES-1:0][BANKS-1:0][WORD_W-1:0] s3_write_data;
-  kfs_tag_t                                        s3_tag;
-  kfs_status_t                                     s3_status;
+  // STAGE 3
+  logic                                s3_read;
+  logic                                s3_start;
+  logic                                s3_end;
+  bank_t       [HALVES-1:0][BANKS-1:0] s3_read_bank;
+  kfs_tag_t                            s3_tag;
+  kfs_status_t                         s3_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_write <= 1'b0;
       s3_read  <= 1'b0;
       s3_start <= 1'b0;
       s3_end   <= 1'b0;
     end else begin
-      s3_write <= s2_write;
       s3_read  <= s2_read;
       s3_start <= s2_start;
       s3_end   <= s2_end;
@@ -275,11 +266,9 @@ module kfs_separate
   end
 
   always_ff @(posedge clk) begin
-    s3_read_bank  <= s2_read_bank;
-    s3_write_addr <= s2_write_addr;
-    s3_write_data <= s2_write_data;
-    s3_tag        <= s2_tag;
-    s3_status     <= s2_status;
+    s3_read_bank <= s2_read_bank;
+    s3_tag       <= s2_tag;
+    s3_status    <= s2_status;
   end
 
   // BANKS
@@ -289,8 +278,12 @@ module kfs_separate
   logic [HALVES-1:0][BANKS-1:0]             bank_read_en;
 
   always_comb begin
-    bank_read_en       = {(HALVES * BANKS) {s2_read}};
-    bank_read_en[1][0] = s2_read & ~s2_start;
+    bank_read_en       = {(HALVES * BANKS) {s1_read}};
+    bank_read_en[1][0] = s1_read & ~s1_start;
+  end
+
+  if (RAM_READ_LATENCY != 3) begin : g_latency_check
+    $error("kfs_separate: the bank read stage is placed for a read latency of 3");
   end
 
   for (genvar h = 0; h < HALVES; h++) begin : g_half
@@ -301,23 +294,22 @@ module kfs_separate
       ) u_bank (
           .clk    (clk),
           .rd_en  (bank_read_en[h][b]),
-          .rd_addr(s2_read_addr[h][b]),
+          .rd_addr(bank_read_addr[h][b]),
           .rd_data(bank_read_data[h][b]),
-          .wr_en  (s3_write),
-          .wr_addr(s3_write_addr[h][b]),
-          .wr_data(s3_write_data[h][b])
+          .wr_en  (s2_write),
+          .wr_addr(s2_write_addr[h][b]),
+          .wr_data(s2_write_data[h][b])
       );
     end
   end
 
-  // STAGE 4, RAM OUTPUT REGISTER
-  logic                                            s4_read;
-  logic                                            s4_start;
-  logic                                            s4_end;
-  logic        [HALVES-1:0][BANKS-1:0][WORD_W-1:0] s4_read_data;
-  bank_t       [HALVES-1:0][BANKS-1:0]             s4_read_bank;
-  kfs_tag_t                                        s4_tag;
-  kfs_status_t                                     s4_status;
+  // STAGE 4, RAM OUTPUT
+  logic                                s4_read;
+  logic                                s4_start;
+  logic                                s4_end;
+  bank_t       [HALVES-1:0][BANKS-1:0] s4_read_bank;
+  kfs_tag_t                            s4_tag;
+  kfs_status_t                         s4_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,7 +324,6 @@ module kfs_separate
   end
 
   always_ff @(posedge clk) begin
-    s4_read_data <= bank_read_data;
     s4_read_bank <= s3_read_bank;
     s4_tag       <= s3_tag;
     s4_status    <= s3_status;
@@ -361,8 +352,8 @@ module kfs_separate
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < BANKS; j++) begin
-      s5_low[j]  <= s4_read_data[0][s4_read_bank[0][j]];
-      s5_high[j] <= s4_read_data[1][s4_read_bank[1][j]];
+      s5_low[j]  <= bank_read_data[0][s4_read_bank[0][j]];
+      s5_high[j] <= bank_read_data[1][s4_read_bank[1][j]];
     end
     if (s4_start) begin
       s5_high[0] <= last_word_q;

@@ -14,14 +14,14 @@ module kfs_separate_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                           read_run_q,
     input logic       [PHASE_W-1:0]                       phase_q,
-    input logic                                           s2_read,
+    input logic                                           s1_read,
     input logic       [        1:0][3:0]                  bank_read_en,
+    input logic                                           s1_write,
     input logic                                           s2_write,
-    input logic                                           s3_write,
-    input logic       [        1:0][3:0][            1:0] s2_read_bank,
-    input logic       [        1:0][3:0][            1:0] s2_write_bank,
-    input logic       [        1:0][3:0][BANK_ADDR_W-1:0] s2_read_addr,
-    input logic       [        1:0][3:0][BANK_ADDR_W-1:0] s3_write_addr
+    input logic       [        1:0][3:0][            1:0] read_bank,
+    input logic       [        1:0][3:0][            1:0] write_bank,
+    input logic       [        1:0][3:0][BANK_ADDR_W-1:0] bank_read_addr,
+    input logic       [        1:0][3:0][BANK_ADDR_W-1:0] s2_write_addr
 );
 
   // The checker samples the asynchronous reset as a disable condition.
@@ -39,19 +39,19 @@ module kfs_separate_checker
   // BANK CONFLICTS
   for (genvar h = 0; h < 2; h++) begin : g_half
     a_read_banks_distinct :
-    assert property (@(posedge clk) disable iff (!rst_n) s2_read |-> covers_all_banks(
-        s2_read_bank[h]
+    assert property (@(posedge clk) disable iff (!rst_n) s1_read |-> covers_all_banks(
+        read_bank[h]
     ));
 
     a_write_banks_distinct :
-    assert property (@(posedge clk) disable iff (!rst_n) s2_write |-> covers_all_banks(
-        s2_write_bank[h]
+    assert property (@(posedge clk) disable iff (!rst_n) s1_write |-> covers_all_banks(
+        write_bank[h]
     ));
 
     for (genvar b = 0; b < 4; b++) begin : g_bank
       a_no_read_write_same_word :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (bank_read_en[h][b] && s3_write) |-> (s2_read_addr[h][b] != s3_write_addr[h][b]));
+          (bank_read_en[h][b] && s2_write) |-> (bank_read_addr[h][b] != s2_write_addr[h][b]));
     end
   end
 

@@ -39,6 +39,7 @@ module kfs_sk
   kfs_stokes_channels_t data_s1;
   logic [BEAT_W-1:0] beat_q;
   logic [BEAT_W-1:0] beat_s1;
+  logic [BEAT_W-1:0] beat_s0;  // beat at the input port, for the RAM read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,6 +59,7 @@ module kfs_sk
   end
 
   assign beat_s1 = frame_q[1].frame_start ? '0 : beat_q + 1'b1;
+  assign beat_s0 = stokes_sk_frame.frame_start ? '0 : beat_s1 + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,17 +89,17 @@ module kfs_sk
       .pass_s2     (pass_s2)
   );
 
-  kfs_sk_ctrl_t ctrl_q[2:LAST_STAGE-1];
+  kfs_sk_ctrl_t ctrl_q[2:LAST_STAGE];
   kfs_sk_params_t params_q[2:7];
-  logic [WORD_W-1:0] word_q[2:LAST_STAGE-1];
+  logic [WORD_W-1:0] word_q[2:LAST_STAGE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 3; s < LAST_STAGE; s++) begin
+      for (int s = 3; s <= LAST_STAGE; s++) begin
         ctrl_q[s] <= '0;
       end
     end else begin
-      for (int s = 3; s < LAST_STAGE; s++) begin
+      for (int s = 3; s <= LAST_STAGE; s++) begin
         ctrl_q[s] <= ctrl_q[s-1];
       end
     end
@@ -108,7 +110,7 @@ module kfs_sk
 
   always_ff @(posedge clk) begin
     word_q[2] <= beat_s1[BEAT_W-1:1];
-    for (int s = 3; s < LAST_STAGE; s++) begin
+    for (int s = 3; s <= LAST_STAGE; s++) begin
       word_q[s] <= word_q[s-1];
     end
     for (int s = 3; s <= 7; s++) begin
@@ -158,10 +160,12 @@ module kfs_sk
   end
 
   // SK RAM
-  // Reads on even beats at stage 1, writes of both halves on odd beats at
-  // stage 5 (sums) and stage 13 (mask). Within a run the two never meet. A
-  // write of the previous run that meets a read of a quickly restarted run
-  // is dropped, because the restart discards every open block.
+  // Reads on even beats at the input port (stage 0), so that the word arrives
+  // at stage 3 after the RAM read latency. Writes of both halves go on odd
+  // beats at stage 6 (sums) and stage 14 (mask), an even distance from the
+  // read, so within a run the two never meet. A write of the previous run
+  // that meets a read of a quickly restarted run is dropped, because the
+  // restart discards every open block.
   logic sum_read;
   logic sum_write;
   logic mask_write;
@@ -173,16 +177,22 @@ module kfs_sk
   channel_bits_t [1:0] mask_rdata;
   sk_beat_t new_s5;
   sk_beat_t new_s6;
+  sk_beat_t new_s7;
   channel_bits_t mask_new_s13;
   channel_bits_t mask_new_s14;
+  channel_bits_t mask_new_s15;
 
-  assign sum_read   = frame_q[1].valid & ~beat_s1[0];
-  assign sum_write  = ctrl_q[5].valid & ctrl_q[5].beat_odd & ctrl_q[5].active & ~sum_read;
-  assign mask_write = ctrl_q[13].valid & ctrl_q[13].beat_odd & ctrl_q[13].release_pass & ~sum_read;
-  assign sum_addr   = sum_read ? beat_s1[BEAT_W-1:1] : word_q[5];
-  assign mask_addr  = sum_read ? beat_s1[BEAT_W-1:1] : word_q[13];
-  assign sum_wdata  = {new_s5, new_s6};
-  assign mask_wdata = {mask_new_s13, mask_new_s14};
+  if (RAM_READ_LATENCY != 3) begin : g_latency_check
+    $error("kfs_sk: the RAM read stage is placed for a read latency of 3");
+  end
+
+  assign sum_read   = stokes_sk_frame.valid & ~beat_s0[0];
+  assign sum_write  = ctrl_q[6].valid & ctrl_q[6].beat_odd & ctrl_q[6].active & ~sum_read;
+  assign mask_write = ctrl_q[14].valid & ctrl_q[14].beat_odd & ctrl_q[14].release_pass & ~sum_read;
+  assign sum_addr   = sum_read ? beat_s0[BEAT_W-1:1] : word_q[6];
+  assign mask_addr  = sum_read ? beat_s0[BEAT_W-1:1] : word_q[14];
+  assign sum_wdata  = {new_s6, new_s7};
+  assign mask_wdata = {mask_new_s14, mask_new_s15};
 
   kfs_ram_sp #(
       .WIDTH($bits(sk_beat_t) * 2),
@@ -209,18 +219,14 @@ module kfs_sk
   );
 
   // OLD WORD
-  sk_beat_t [1:0] sum_rdata_s3;
-  channel_bits_t [1:0] mask_rdata_s3;
   // Packed, so synthesis keeps these stages as flops rather than a memory
   sk_beat_t [LAST_STAGE-1:4] old_q;
   channel_bits_t [LAST_STAGE-1:4] mask_old_q;
   channel_bits_t [LAST_STAGE-1:5] saturated_q;
 
   always_ff @(posedge clk) begin
-    sum_rdata_s3 <= sum_rdata;
-    mask_rdata_s3 <= mask_rdata;
-    old_q[4] <= sum_rdata_s3[ctrl_q[3].beat_odd];
-    mask_old_q[4] <= mask_rdata_s3[ctrl_q[3].beat_odd];
+    old_q[4] <= sum_rdata[ctrl_q[3].beat_odd];
+    mask_old_q[4] <= mask_rdata[ctrl_q[3].beat_odd];
     for (int s = 5; s < LAST_STAGE; s++) begin
       old_q[s] <= old_q[s-1];
       mask_old_q[s] <= mask_old_q[s-1];
@@ -260,6 +266,7 @@ module kfs_sk
       end
     end
     new_s6 <= new_s5;
+    new_s7 <= new_s6;
   end
 
   // KURTOSIS TEST
@@ -294,6 +301,7 @@ module kfs_sk
   always_ff @(posedge clk) begin
     flag_s13 <= flag_x_s12 | flag_y_s12;
     mask_new_s14 <= mask_new_s13;
+    mask_new_s15 <= mask_new_s14;
   end
 
   assign mask_new_s13 = ctrl_q[13].release_pass ? flag_s13 : mask_old_q[13];

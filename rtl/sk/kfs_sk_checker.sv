@@ -131,8 +131,22 @@ module kfs_sk_checker
     end
   end
 
+  // The sum write sits one stage after the bound ctrl_s5, and the read one
+  // stage before frame_s1, so both are checked a cycle late against run_start
+  kfs_sk_ctrl_t ctrl_s6_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the write fields are checked
+  kfs_sk_ctrl_t ctrl_write_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic sum_read_q;
+
+  always_ff @(posedge clk) begin
+    ctrl_s6_q <= ctrl_s5;
+    ctrl_write_q <= ctrl_s6_q;
+    sum_read_q <= sum_read;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sum_read & ctrl_s5.valid & ctrl_s5.beat_odd & ctrl_s5.active |-> run_start | (since_restart_q < 16))
+                   sum_read_q & ctrl_write_q.valid & ctrl_write_q.beat_odd & ctrl_write_q.active |-> run_start | (since_restart_q < 16))
   else $error("SK RAM read and write meet within a run");
 
 endmodule

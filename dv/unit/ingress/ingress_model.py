@@ -9,6 +9,9 @@ LANES = 8
 LATENCY = 8  # pin beat to ingress output
 SEED_STEP = 0x1234567
 TABLE_HISTOGRAM = 2
+RAM_READ_LATENCY = 3
+HISTOGRAM_ANSWER = RAM_READ_LATENCY + 1  # request seen to done
+HISTOGRAM_DRAIN = RAM_READ_LATENCY + 4  # cycles after the last program beat
 TABLE_PFB_COEF = 0
 
 SINE = [round(2047 * math.sin(2 * math.pi * (j + 0.5) / 1024)) for j in range(256)]
@@ -95,7 +98,7 @@ def model(stim, log2_points):
     v_max = stim.cycles
     s = stim
 
-    exp = {name: np.zeros(v_max + LATENCY + 2, dtype=object) for name in (
+    exp = {name: np.zeros(v_max + LATENCY + HISTOGRAM_ANSWER, dtype=object) for name in (
         "valid", "start", "end", "x", "y", "tag", "status", "zero", "running", "spectrum",
         "commit_taken", "config_count", "noise_diode", "pattern_error", "overrange",
         "rsp_done", "rsp_error", "rsp_rdata")}
@@ -273,16 +276,16 @@ def histogram_model(s, exp, v_max):
             drain_until = -1
             request_seen = False
             continue
-        # Table request seen in this cycle, answered two cycles later
+        # Table request seen in this cycle and answered HISTOGRAM_ANSWER cycles later
         if s["req_valid"][v] and not request_seen:
             request_seen = True
             if s["req_table"][v] == TABLE_HISTOGRAM:
                 index = int(s["req_index"][v])
                 refused = bool(s["req_write"][v]) or index >= 512 or active or v <= drain_until
-                exp["rsp_done"][v + 2] = 1
-                exp["rsp_error"][v + 2] = int(refused)
+                exp["rsp_done"][v + HISTOGRAM_ANSWER] = 1
+                exp["rsp_error"][v + HISTOGRAM_ANSWER] = int(refused)
                 if not refused:
-                    exp["rsp_rdata"][v + 2] = int(bins[index >> 8][index & 255])
+                    exp["rsp_rdata"][v + HISTOGRAM_ANSWER] = int(bins[index >> 8][index & 255])
         if not s["req_valid"][v]:
             request_seen = False
         # Program
@@ -302,7 +305,7 @@ def histogram_model(s, exp, v_max):
             beat += 1
             if beat == length:
                 active = False
-                drain_until = v + 5
+                drain_until = v + HISTOGRAM_DRAIN
     return bins
 
 
@@ -407,7 +410,7 @@ def scenario(log2_points, seed):
     v = t_p + 220
     for index in range(512):
         request(v, index=index)
-        v += 4
+        v += HISTOGRAM_ANSWER + 2
     request(v, index=0)
     # A second program with an empty length reads back zeros
     st.pulse(v + 8, "histogram_start")
@@ -429,11 +432,13 @@ def scenario(log2_points, seed):
     v = release + 3 * fc
     assert v + 40 < cycles
 
+    # A request is held until its done and dropped for a cycle after it
+    hold = HISTOGRAM_ANSWER + 1
     for v0, write, table, index in requests:
-        st["req_valid"][v0:v0 + 3] = 1
-        st["req_write"][v0:v0 + 3] = write
-        st["req_table"][v0:v0 + 3] = table
-        st["req_index"][v0:v0 + 3] = index
+        st["req_valid"][v0:v0 + hold] = 1
+        st["req_write"][v0:v0 + hold] = write
+        st["req_table"][v0:v0 + hold] = table
+        st["req_index"][v0:v0 + hold] = index
     return st, v + 40
 
 
