@@ -75,12 +75,16 @@ First review
      - Control unit test with accesses in the first cycle after rst_n rises
        and after the internal reset releases (``ctrl_unit``). Top-level
        reset probe and case ``reset_mid_spectrum``.
-   * - The reorder buffer cannot be single-port, because reads and writes hit
-       every bank in every cycle.
+   * - The reorder buffer cannot be single-port with four banks per half,
+       because reads and writes hit every bank in every cycle.
      - serious
-     - Two-port RAM for the reorder buffer. The budget counts logical bits.
-     - Reorder and separation unit test over both mapping parities
-       (``separate_unit``).
+     - Single-port banks, one stand-in macro each, 32 per half. The bank
+       function puts the four reads and four writes of every cycle on eight
+       different banks in both mappings and at every frame boundary. The one
+       slot read and written in the same cycle (bin N-1) is forwarded.
+     - Reorder and separation unit test over both mapping parities, with the
+       checker's bank and forward assertions (``separate_unit``). Macro count
+       from ``make synth``.
    * - The filterbank accumulator overflows at C=64 and S=256.
      - serious
      - log2 C low bits are rounded off after the channel sum.

@@ -102,25 +102,69 @@ and K-bit reversal, and the high half uses identity and complemented K-bit
 reversal. The logical address of a low-half word is its bin, and that of a
 high-half word is its bin minus N/2.
 
-Each half has four banks of N/8 words in two-port RAM. A physical address a
-lies in bank a[1:0] XOR a[K-1:K-2] at bank word a[K-1:2]. In both mappings the
-four reads and the four writes of one cycle fall in four different banks.
-Single port RAM cannot serve here, because each bank reads and writes every
-cycle.
+Each half has 32 single-port banks of N/64 words. A physical address a lies
+in the bank whose bits are given below, at bank word a[K-3:3].
 
-A slot is written one cycle after it is read, so a bank never reads and writes
-one word in the same cycle, with one exception. Bin N-1 is the last word
-written in a frame (lane 7 of its last beat) and the first word read from the
-high half, and both accesses meet in high bank 0. We skip that read and
-forward the word from a register instead. The checker asserts the bank rule
-and the absence of any other same-word access.
+========  ===============
+Bank bit  Address bits
+========  ===============
+0         a[0] XOR a[K-3]
+1         a[1]
+2         a[K-2]
+3         a[K-1]
+4         a[2]
+========  ===============
+
+The four reads of read positions 4c to 4c+3 are issued one cycle after input
+beat c arrives, and the new frame's words for the same slots are written one
+cycle later. In both mappings and across every frame boundary, the four reads
+and four writes that meet in one cycle fall on eight different banks of their
+half. No bank is asked for two accesses in a cycle, so the buffer needs no
+stall and no write queue. The bank function follows from three constraints:
+
+* Bits a[1:0] tell the lanes of one beat apart in the identity mapping, and
+  a[K-1:K-2] in the reversed ones, so both pairs get bank bits of their own.
+* Consecutive beats differ in the lowest position bits, which are a[2] in the
+  identity mapping and a[K-3] in the reversed ones. Bank bit 4 and the a[K-3]
+  term put the reads of one beat and the writes of the beat before on
+  different banks.
+* At a frame boundary the reads use one mapping and the writes the other. In
+  the high half they share the forwarded slot, so the two pairs of lane bits
+  must drive four independent bank bits. In the low half they share no slot,
+  and bank bit 4 tells them apart.
+
+Fewer banks do not work. With 8 banks per half every bank is busy in every
+cycle, so any clash would cost a stall, and no bank bit can change between
+consecutive beats in both mappings, because it would have to be a[2] in one and
+a[K-3] in the other. With 16 banks, no XOR bank function keeps the reads and
+writes apart at the frame boundaries of both halves. At full size one bank is
+one macro, so the 32 banks cost no more macros than 8 banks of four macros
+each.
+
+A slot is written one cycle after it is read, with one exception. Bin N-1 is
+the last word written in a frame (lane 7 of its last beat) and the first word
+read from the high half, and both accesses meet on one slot in one cycle. We
+skip that read and forward the word from a register, which holds it for
+RAM_READ_LATENCY + 1 cycles, until the read of the other three lanes returns.
+
+The checker asserts, on every cycle:
+
+* the enabled reads of a half and the writes of a half each use distinct banks,
+* no bank reads and writes in the same cycle,
+* only the first high-half read of a frame is skipped, and its slot is the one
+  written in that cycle,
+* the forward register is never reloaded before it is used, and it holds its
+  word for at most RAM_READ_LATENCY + 1 cycles.
 
 Memory
 ------
 
-==================  ============  ==============
-Array               Words x bits  Type
-==================  ============  ==============
-low half, 4 banks   N/8 x 36      kfs_ram_1r1w
-high half, 4 banks  N/8 x 36      kfs_ram_1r1w
-==================  ============  ==============
+===================  ============  ==============
+Array                Words x bits  Type
+===================  ============  ==============
+low half, 32 banks   N/64 x 36     kfs_ram_sp
+high half, 32 banks  N/64 x 36     kfs_ram_sp
+===================  ============  ==============
+
+At LOG2_POINTS = 17 each bank is one fakeram7_2048x39 macro, 64 in all. Up to
+LOG2_POINTS = 12 a bank holds at most 4,096 bits and stays in flops.

@@ -120,7 +120,9 @@ cross-check disagrees or the total is over the limit.
 Results
 -------
 
-The figures below are those printed by ``make synth`` on the current tree.
+The figures below are those printed by ``make synth`` on the current tree,
+except the ``kfs_separate`` row, which was measured on its own with
+``syn/run_synth.sh --one kfs_separate`` after the rest.
 Bits are logical bits as the RTL declares them, and macro bits are the
 nominal capacity of the stand-in macros that hold them.
 
@@ -158,11 +160,11 @@ nominal capacity of the stand-in macros that hold them.
      - 70
    * - ``kfs_separate``
      - 4,718,592
-     - 6,029,312
-     - 4,096 fakeregfile_32x46
-     - 30,206.5
-     - 337,563.6
-     - 953
+     - 5,111,808
+     - 64 fakeram7_2048x39
+     - 5,974.3
+     - 214,646.8
+     - 166
    * - ``kfs_stokes``
      - 0
      - 0
@@ -207,10 +209,10 @@ nominal capacity of the stand-in macros that hold them.
      - 86
    * - Total
      - 43,819,072
-     - 30,466,048
-     - 8,194
-     - 108,224.9
-     - 1,357,067.1
+     - 29,548,544
+     - 4,162
+     - 83,992.7
+     - 1,234,150.3
      -
 
 The SRAM check passes with 43,819,072 logical bits against the limit of
@@ -231,11 +233,11 @@ Notes on the figures:
 - The FFT keeps the short delay lines and the registers around each delay
   RAM in flops outside the wrappers, so its row is 40,608 bits below the N-8
   words of 36 bits in the architecture's On-chip SRAM budget.
-- The reorder buffer of ``kfs_separate`` needs two ports, and the largest
-  two-port stand-in holds 8,192 bits. The tiling picks the shape with the
-  least capacity, which is fakeregfile_32x46, so the buffer takes 4,096
-  macros and 6.03 Mbit for 4.72 Mbit of data. That count matters for
-  placement more than for the bit limit.
+- The reorder buffer of ``kfs_separate`` is 64 single-port banks of 2,048
+  words of 36 bits, and each bank is exactly one fakeram7_2048x39. Every
+  fakeram7 shape has the same Liberty area per bit (0.042 µm²), so the macro
+  area follows the macro bits, and 2048x39 leaves the fewest bits unused on
+  a 36-bit word.
 - The filterbank's 184-bit gain and offset words do not fill whole macro
   columns, which costs 40,960 bits of padding.
 - Macro area dominates every unit with memory. The fakeram figures are

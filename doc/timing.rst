@@ -69,7 +69,7 @@ Unit                Cells    Before  After  Worst path after the changes
 ==================  =======  ======  =====  ============================================================
 ``kfs_ingress``     25,903   -73     200    commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_pfb``         137,699  654     654    frame valid input to the coefficient RAM enable
-``kfs_separate``    275,708  542     542    ``fft_separate_frame.frame_start`` to a control register
+``kfs_separate``    33,926   384     384    ``fft_separate_frame.frame_start`` to ``last_status_q``
 ``kfs_stokes``      67,244   -25     107    stage 1 registers to one 18 x 10 partial product (stage 2)
 ``kfs_sk``          233,109  -63     98     ``params_q`` (s2_shift) to ``xx_term_s4``, S2 term rounding
 ``kfs_integrator``  145,875  329     329    ``release_data_q`` to the header output
@@ -78,6 +78,9 @@ Unit                Cells    Before  After  Worst path after the changes
 
 Cells are counted after mapping, before the fanout trees are built, for the
 RTL after the changes.
+
+The ``kfs_separate`` row is for its single-port reorder buffer with the
+three-cycle RAM wrappers. That unit needed no timing change.
 
 Changes
 -------

@@ -16,18 +16,41 @@ module kfs_separate
   // SIZES
   localparam int unsigned HALF_ADDR_W = LOG2_POINTS - 1;
   localparam int unsigned PHASE_W = LOG2_POINTS - LOG2_LANES;
-  localparam int unsigned BANK_ADDR_W = HALF_ADDR_W - 2;
+  localparam int unsigned BANK_SELECT_W = 5;
+  localparam int unsigned BANKS = 1 << BANK_SELECT_W;  // per half
+  localparam int unsigned BANK_ADDR_W = HALF_ADDR_W - BANK_SELECT_W;
   localparam int unsigned BANK_DEPTH = 1 << BANK_ADDR_W;
-  localparam int unsigned BANKS = 4;
+  localparam int unsigned HALF_LANES = LANES / 2;
   localparam int unsigned HALVES = 2;
   localparam int unsigned WORD_W = 2 * DATA_W;
   localparam int unsigned SUM_W = DATA_W + 2;
+  localparam int unsigned READ_LATENCY = RAM_READ_LATENCY;
   localparam logic [PHASE_W-1:0] LAST_PHASE = '1;
   localparam logic signed [DATA_W-1:0] DATA_MAX = (1 <<< (DATA_W - 1)) - 1;
 
+  if (LOG2_POINTS < LOG2_POINTS_MIN || LOG2_POINTS > LOG2_POINTS_MAX) begin : g_size_check
+    $error(
+        "kfs_separate: LOG2_POINTS %0d is outside %0d to %0d",
+        LOG2_POINTS,
+        LOG2_POINTS_MIN,
+        LOG2_POINTS_MAX
+    );
+  end
+
   typedef logic [HALF_ADDR_W-1:0] half_addr_t;
+  typedef logic [BANK_SELECT_W-1:0] bank_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
-  typedef logic [1:0] bank_t;
+
+  typedef struct packed {
+    bank_t      bank;
+    bank_addr_t row;
+  } slot_t;
+
+  typedef struct packed {
+    logic read;
+    logic start;
+    logic last;
+  } read_control_t;
 
   function automatic half_addr_t reverse_half(half_addr_t value);
     half_addr_t result;
@@ -37,8 +60,21 @@ module kfs_separate
     return result;
   endfunction
 
-  function automatic bank_t bank_of(logic [1:0] low_bits, logic [1:0] high_bits);
-    return low_bits ^ high_bits;
+  // Address bits 0, 1, 2, K-2 and K-1 each drive one bank bit, and bit K-3
+  // is folded into bank bit 0. This keeps the four reads and four writes of a
+  // half on eight different banks in every cycle of both mappings, frame
+  // boundaries included, which single-port banks need.
+  function automatic slot_t slot_of(half_addr_t address);
+    slot_t slot;
+    slot.bank = {
+      address[2],
+      address[HALF_ADDR_W-1],
+      address[HALF_ADDR_W-2],
+      address[1],
+      address[0] ^ address[HALF_ADDR_W-3]
+    };
+    slot.row = address[HALF_ADDR_W-3:3];
+    return slot;
   endfunction
 
   function automatic logic signed [DATA_W-1:0] halve(logic signed [SUM_W-1:0] sum);
@@ -66,6 +102,7 @@ module kfs_separate
   kfs_tag_t                  write_tag_q;
   kfs_tag_t                  read_tag_q;
   kfs_status_t               read_status_q;
+  kfs_status_t               last_status_q;
 
   assign in_frame = fft_separate_frame;
   assign in_start = in_frame.valid & in_frame.frame_start;
@@ -96,9 +133,10 @@ module kfs_separate
     end
   end
 
-  // TAG QUEUE
-  // One frame is written while the previous one is read, so a tag and a
-  // status register per side are enough.
+  // TAG AND STATUS
+  // The tag of the frame being read stays in read_tag_q for a whole frame,
+  // which covers its output start beat. Its status is copied on the last read
+  // beat, because read_status_q takes the next frame's status in that cycle.
   always_ff @(posedge clk) begin
     if (in_start) begin
       write_tag_q <= in_frame.tag;
@@ -107,95 +145,160 @@ module kfs_separate
       read_tag_q    <= write_tag_q;
       read_status_q <= in_frame.status;
     end
+    if (read_run_q && phase_s0 == LAST_PHASE) begin
+      last_status_q <= read_status_q;
+    end
   end
 
   // STAGE 1 REGISTERS
-  logic                             s1_write;
-  logic                             s1_write_end;
-  logic                             s1_read;
-  logic                             s1_start;
-  logic                             s1_end;
-  logic                             s1_write_parity;
-  logic                             s1_read_parity;
-  logic               [PHASE_W-1:0] s1_phase;
-  kfs_complex_lanes_t               s1_data;
-  kfs_tag_t                         s1_tag;
-  kfs_status_t                      s1_status;
+  logic                             write_s1;
+  logic                             write_end_s1;
+  logic                             read_s1;
+  logic                             start_s1;
+  logic                             end_s1;
+  logic                             write_parity_s1;
+  logic                             read_parity_s1;
+  logic               [PHASE_W-1:0] phase_s1;
+  kfs_complex_lanes_t               data_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_write <= 1'b0;
-      s1_write_end <= 1'b0;
-      s1_read <= 1'b0;
-      s1_start <= 1'b0;
-      s1_end <= 1'b0;
+      write_s1     <= 1'b0;
+      write_end_s1 <= 1'b0;
+      read_s1      <= 1'b0;
+      start_s1     <= 1'b0;
+      end_s1       <= 1'b0;
     end else begin
-      s1_write <= in_frame.valid;
-      s1_write_end <= in_end;
-      s1_read <= read_run_q;
-      s1_start <= read_run_q & (phase_s0 == '0);
-      s1_end <= read_run_q & (phase_s0 == LAST_PHASE);
+      write_s1     <= in_frame.valid;
+      write_end_s1 <= in_end;
+      read_s1      <= read_run_q;
+      start_s1     <= read_run_q & (phase_s0 == '0);
+      end_s1       <= read_run_q & (phase_s0 == LAST_PHASE);
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_write_parity <= write_parity_q;
-    s1_read_parity  <= read_parity_q;
-    s1_phase        <= phase_s0;
-    s1_data         <= fft_separate_data;
-    s1_tag          <= read_tag_q;
-    s1_status       <= read_status_q;
+    write_parity_s1 <= write_parity_q;
+    read_parity_s1  <= read_parity_q;
+    phase_s1        <= phase_s0;
+    data_s1         <= fft_separate_data;
   end
 
-  // ADDRESS MAPPING
-  half_addr_t [HALVES-1:0][BANKS-1:0]             read_address;
-  half_addr_t [HALVES-1:0][BANKS-1:0]             write_address;
-  bank_t      [HALVES-1:0][BANKS-1:0]             read_bank;
-  bank_t      [HALVES-1:0][BANKS-1:0]             write_bank;
-  bank_addr_t [HALVES-1:0][BANKS-1:0]             bank_read_addr;
-  bank_addr_t [HALVES-1:0][BANKS-1:0]             bank_write_addr;
-  logic       [HALVES-1:0][BANKS-1:0][WORD_W-1:0] bank_write_data;
+  // SLOTS OF THIS BEAT
+  // Lanes 2j and 2j+1 carry bins rev(8t+2j) and rev(8t+2j+1), whose addresses
+  // within their halves are both the reversal of read position 4t+j.
+  half_addr_t [HALVES-1:0][HALF_LANES-1:0] read_address;
+  half_addr_t [HALVES-1:0][HALF_LANES-1:0] write_address;
+  slot_t      [HALVES-1:0][HALF_LANES-1:0] read_slot;
+  slot_t      [HALVES-1:0][HALF_LANES-1:0] write_slot;
+  logic       [HALVES-1:0][HALF_LANES-1:0] lane_read_s1;
 
   always_comb begin
-    for (int j = 0; j < BANKS; j++) begin
+    for (int j = 0; j < HALF_LANES; j++) begin
       half_addr_t position;
       half_addr_t bin;
 
-      // reads, low ascending and high descending
-      position = {s1_phase, 2'(j)};
-      read_address[0][j] = s1_read_parity ? reverse_half(position) : position;
-      read_address[1][j] = s1_read_parity ? reverse_half(position) : ~position;
-
-      // Lanes 2j and 2j+1 carry bins rev(8t+2j) and rev(8t+2j+1), whose
-      // addresses within their halves are both the reversal of the position.
+      position = {phase_s1, 2'(j)};
       bin = reverse_half(position);
-      write_address[0][j] = s1_write_parity ? position : bin;
-      write_address[1][j] = s1_write_parity ? ~position : bin;
+      read_address[0][j] = read_parity_s1 ? bin : position;
+      read_address[1][j] = read_parity_s1 ? bin : ~position;
+      write_address[0][j] = write_parity_s1 ? position : bin;
+      write_address[1][j] = write_parity_s1 ? ~position : bin;
     end
 
     for (int h = 0; h < HALVES; h++) begin
-      for (int j = 0; j < BANKS; j++) begin
-        read_bank[h][j] = bank_of(read_address[h][j][1:0], read_address[h][j][HALF_ADDR_W-1-:2]);
-        write_bank[h][j] = bank_of(write_address[h][j][1:0], write_address[h][j][HALF_ADDR_W-1-:2]);
+      for (int j = 0; j < HALF_LANES; j++) begin
+        read_slot[h][j]  = slot_of(read_address[h][j]);
+        write_slot[h][j] = slot_of(write_address[h][j]);
       end
     end
 
-    // bank crossbar
-    bank_read_addr  = '0;
-    bank_write_addr = '0;
+    // The first high-half read of a frame is bin N-1, which is written in the
+    // same cycle, so it is skipped and the word is forwarded instead.
+    lane_read_s1       = {(HALVES * HALF_LANES) {read_s1}};
+    lane_read_s1[1][0] = read_s1 & ~start_s1;
+  end
+
+  // READS, LANES TO BANKS
+  logic       [HALVES-1:0][BANKS-1:0] bank_read;
+  bank_addr_t [HALVES-1:0][BANKS-1:0] bank_read_row;
+
+  always_comb begin
+    bank_read = '0;
+    bank_read_row = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int j = 0; j < HALF_LANES; j++) begin
+          if (lane_read_s1[h][j] && read_slot[h][j].bank == bank_t'(b)) begin
+            bank_read[h][b] = 1'b1;
+          end
+          bank_read_row[h][b] |= read_slot[h][j].row
+              & {BANK_ADDR_W{read_slot[h][j].bank == bank_t'(b)}};
+        end
+      end
+    end
+  end
+
+  // STAGE 2, WRITES
+  // A slot is written one cycle after it was read. The bank function never puts
+  // that write on a bank that reads in the same cycle.
+  logic                                            write_s2;
+  slot_t              [HALVES-1:0][HALF_LANES-1:0] write_slot_s2;
+  kfs_complex_lanes_t                              data_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s2 <= 1'b0;
+    end else begin
+      write_s2 <= write_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_slot_s2 <= write_slot;
+    data_s2       <= data_s1;
+  end
+
+  logic       [HALVES-1:0][BANKS-1:0]             bank_write;
+  bank_addr_t [HALVES-1:0][BANKS-1:0]             bank_write_row;
+  logic       [HALVES-1:0][BANKS-1:0][WORD_W-1:0] bank_write_data;
+
+  always_comb begin
+    bank_write = '0;
+    bank_write_row = '0;
     bank_write_data = '0;
     for (int h = 0; h < HALVES; h++) begin
       for (int b = 0; b < BANKS; b++) begin
-        for (int j = 0; j < BANKS; j++) begin
-          if (read_bank[h][j] == bank_t'(b)) begin
-            bank_read_addr[h][b] = read_address[h][j][HALF_ADDR_W-1:2];
+        for (int j = 0; j < HALF_LANES; j++) begin
+          if (write_s2 && write_slot_s2[h][j].bank == bank_t'(b)) begin
+            bank_write[h][b] = 1'b1;
           end
-          if (write_bank[h][j] == bank_t'(b)) begin
-            bank_write_addr[h][b] = write_address[h][j][HALF_ADDR_W-1:2];
-            bank_write_data[h][b] = s1_data[2*j+h];
-          end
+          bank_write_row[h][b] |= write_slot_s2[h][j].row
+              & {BANK_ADDR_W{write_slot_s2[h][j].bank == bank_t'(b)}};
+          bank_write_data[h][b] |= data_s2[2*j+h]
+              & {WORD_W{write_slot_s2[h][j].bank == bank_t'(b)}};
         end
       end
+    end
+  end
+
+  // BANKS
+  logic [HALVES-1:0][BANKS-1:0][WORD_W-1:0] bank_read_data;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      kfs_ram_sp #(
+          .WIDTH       (WORD_W),
+          .DEPTH       (BANK_DEPTH),
+          .READ_LATENCY(READ_LATENCY)
+      ) u_bank (
+          .clk  (clk),
+          .en   (bank_read[h][b] | bank_write[h][b]),
+          .we   (bank_write[h][b]),
+          .addr (bank_write[h][b] ? bank_write_row[h][b] : bank_read_row[h][b]),
+          .wdata(bank_write_data[h][b]),
+          .rdata(bank_read_data[h][b])
+      );
     end
   end
 
@@ -203,190 +306,92 @@ module kfs_separate
   kfs_complex_t last_word_q;
 
   always_ff @(posedge clk) begin
-    if (s1_write && s1_write_end) begin
-      last_word_q <= s1_data[LANES-1];
+    if (write_s1 && write_end_s1) begin
+      last_word_q <= data_s1[LANES-1];
     end
   end
 
-  // STAGE 2, WRITE
-  // The banks are read from the stage 1 addresses and written from stage 2,
-  // so that the read word arrives at stage 4 after the RAM read latency. A
-  // slot is written one cycle after it was read, so no bank ever reads and
-  // writes one word in the same cycle.
-  logic                                            s2_write;
-  logic                                            s2_read;
-  logic                                            s2_start;
-  logic                                            s2_end;
-  bank_t       [HALVES-1:0][BANKS-1:0]             s2_read_bank;
-  bank_addr_t  [HALVES-1:0][BANKS-1:0]             s2_write_addr;
-  logic        [HALVES-1:0][BANKS-1:0][WORD_W-1:0] s2_write_data;
-  kfs_tag_t                                        s2_tag;
-  kfs_status_t                                     s2_status;
+  // READS IN FLIGHT
+  // Entry i describes the reads issued i+1 cycles ago, so the last entry
+  // matches the words on the bank outputs.
+  read_control_t [READ_LATENCY-1:0]                                 issued_control_q;
+  bank_t         [READ_LATENCY-1:0][    HALVES-1:0][HALF_LANES-1:0] issued_bank_q;
+  read_control_t                                                    returned_control;
+  bank_t         [      HALVES-1:0][HALF_LANES-1:0]                 returned_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_write <= 1'b0;
-      s2_read  <= 1'b0;
-      s2_start <= 1'b0;
-      s2_end   <= 1'b0;
+      issued_control_q <= '0;
     end else begin
-      s2_write <= s1_write;
-      s2_read  <= s1_read;
-      s2_start <= s1_start;
-      s2_end   <= s1_end;
+      issued_control_q[0] <= '{read: read_s1, start: start_s1, last: end_s1};
+      for (int i = 1; i < READ_LATENCY; i++) begin
+        issued_control_q[i] <= issued_control_q[i-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    s2_read_bank  <= read_bank;
-    s2_write_addr <= bank_write_addr;
-    s2_write_data <= bank_write_data;
-    s2_tag        <= s1_tag;
-    s2_status     <= s1_status;
+    for (int h = 0; h < HALVES; h++) begin
+      for (int j = 0; j < HALF_LANES; j++) begin
+        issued_bank_q[0][h][j] <= read_slot[h][j].bank;
+      end
+    end
+    for (int i = 1; i < READ_LATENCY; i++) begin
+      issued_bank_q[i] <= issued_bank_q[i-1];
+    end
   end
 
-  // STAGE 3
-  logic                                s3_read;
-  logic                                s3_start;
-  logic                                s3_end;
-  bank_t       [HALVES-1:0][BANKS-1:0] s3_read_bank;
-  kfs_tag_t                            s3_tag;
-  kfs_status_t                         s3_status;
+  assign returned_control = issued_control_q[READ_LATENCY-1];
+  assign returned_bank    = issued_bank_q[READ_LATENCY-1];
+
+  // BANKS BACK TO LANES
+  read_control_t                  lane_control_q;
+  kfs_complex_t  [HALF_LANES-1:0] lane_low_q;
+  kfs_complex_t  [HALF_LANES-1:0] lane_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_read  <= 1'b0;
-      s3_start <= 1'b0;
-      s3_end   <= 1'b0;
+      lane_control_q <= '0;
     end else begin
-      s3_read  <= s2_read;
-      s3_start <= s2_start;
-      s3_end   <= s2_end;
+      lane_control_q <= returned_control;
     end
   end
 
   always_ff @(posedge clk) begin
-    s3_read_bank <= s2_read_bank;
-    s3_tag       <= s2_tag;
-    s3_status    <= s2_status;
-  end
-
-  // BANKS
-  // The last write of a frame (bin N-1, high bank 0) lands in the cycle that
-  // reads it first, so that read is dropped and the word is forwarded below.
-  logic [HALVES-1:0][BANKS-1:0][WORD_W-1:0] bank_read_data;
-  logic [HALVES-1:0][BANKS-1:0]             bank_read_en;
-
-  always_comb begin
-    bank_read_en       = {(HALVES * BANKS) {s1_read}};
-    bank_read_en[1][0] = s1_read & ~s1_start;
-  end
-
-  if (RAM_READ_LATENCY != 3) begin : g_latency_check
-    $error("kfs_separate: the bank read stage is placed for a read latency of 3");
-  end
-
-  for (genvar h = 0; h < HALVES; h++) begin : g_half
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      kfs_ram_1r1w #(
-          .WIDTH(WORD_W),
-          .DEPTH(BANK_DEPTH)
-      ) u_bank (
-          .clk    (clk),
-          .rd_en  (bank_read_en[h][b]),
-          .rd_addr(bank_read_addr[h][b]),
-          .rd_data(bank_read_data[h][b]),
-          .wr_en  (s2_write),
-          .wr_addr(s2_write_addr[h][b]),
-          .wr_data(s2_write_data[h][b])
-      );
+    for (int j = 0; j < HALF_LANES; j++) begin
+      lane_low_q[j]  <= bank_read_data[0][returned_bank[0][j]];
+      lane_high_q[j] <= bank_read_data[1][returned_bank[1][j]];
     end
-  end
-
-  // STAGE 4, RAM OUTPUT
-  logic                                s4_read;
-  logic                                s4_start;
-  logic                                s4_end;
-  bank_t       [HALVES-1:0][BANKS-1:0] s4_read_bank;
-  kfs_tag_t                            s4_tag;
-  kfs_status_t                         s4_status;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_read  <= 1'b0;
-      s4_start <= 1'b0;
-      s4_end   <= 1'b0;
-    end else begin
-      s4_read  <= s3_read;
-      s4_start <= s3_start;
-      s4_end   <= s3_end;
+    if (returned_control.start) begin
+      lane_high_q[0] <= last_word_q;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    s4_read_bank <= s3_read_bank;
-    s4_tag       <= s3_tag;
-    s4_status    <= s3_status;
-  end
-
-  // STAGE 5, BANKS BACK TO READ ORDER
-  logic                     s5_read;
-  logic                     s5_start;
-  logic                     s5_end;
-  kfs_complex_t [BANKS-1:0] s5_low;
-  kfs_complex_t [BANKS-1:0] s5_high;
-  kfs_tag_t                 s5_tag;
-  kfs_status_t              s5_status;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_read  <= 1'b0;
-      s5_start <= 1'b0;
-      s5_end   <= 1'b0;
-    end else begin
-      s5_read  <= s4_read;
-      s5_start <= s4_start;
-      s5_end   <= s4_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < BANKS; j++) begin
-      s5_low[j]  <= bank_read_data[0][s4_read_bank[0][j]];
-      s5_high[j] <= bank_read_data[1][s4_read_bank[1][j]];
-    end
-    if (s4_start) begin
-      s5_high[0] <= last_word_q;
-    end
-    s5_tag    <= s4_tag;
-    s5_status <= s4_status;
   end
 
   // PAIRING AND SEPARATION
   // Channel 4c pairs with the last high-half word of the previous cycle, and
   // channel 0 with itself.
-  kfs_complex_t              high_hold_q;
-  kfs_complex_t  [BANKS-1:0] partner;
-  kfs_channels_t             separate_x;
-  kfs_channels_t             separate_y;
+  kfs_complex_t                   high_hold_q;
+  kfs_complex_t  [HALF_LANES-1:0] partner;
+  kfs_channels_t                  separate_x;
+  kfs_channels_t                  separate_y;
 
   always_ff @(posedge clk) begin
-    if (s5_read) begin
-      high_hold_q <= s5_high[BANKS-1];
+    if (lane_control_q.read) begin
+      high_hold_q <= lane_high_q[HALF_LANES-1];
     end
   end
 
   always_comb begin
-    partner[0] = s5_start ? s5_low[0] : high_hold_q;
-    for (int j = 1; j < BANKS; j++) begin
-      partner[j] = s5_high[j-1];
+    partner[0] = lane_control_q.start ? lane_low_q[0] : high_hold_q;
+    for (int j = 1; j < HALF_LANES; j++) begin
+      partner[j] = lane_high_q[j-1];
     end
 
-    for (int j = 0; j < BANKS; j++) begin
-      separate_x[j].re = halve(SUM_W'(s5_low[j].re) + SUM_W'(partner[j].re));
-      separate_x[j].im = halve(SUM_W'(s5_low[j].im) - SUM_W'(partner[j].im));
-      separate_y[j].re = halve(SUM_W'(s5_low[j].im) + SUM_W'(partner[j].im));
-      separate_y[j].im = halve(SUM_W'(partner[j].re) - SUM_W'(s5_low[j].re));
+    for (int j = 0; j < HALF_LANES; j++) begin
+      separate_x[j].re = halve(SUM_W'(lane_low_q[j].re) + SUM_W'(partner[j].re));
+      separate_x[j].im = halve(SUM_W'(lane_low_q[j].im) - SUM_W'(partner[j].im));
+      separate_y[j].re = halve(SUM_W'(lane_low_q[j].im) + SUM_W'(partner[j].im));
+      separate_y[j].im = halve(SUM_W'(partner[j].re) - SUM_W'(lane_low_q[j].re));
     end
   end
 
@@ -403,15 +408,19 @@ module kfs_separate
       out_start_q <= 1'b0;
       out_end_q   <= 1'b0;
     end else begin
-      out_valid_q <= s5_read;
-      out_start_q <= s5_read & s5_start;
-      out_end_q   <= s5_read & s5_end;
+      out_valid_q <= lane_control_q.read;
+      out_start_q <= lane_control_q.read & lane_control_q.start;
+      out_end_q   <= lane_control_q.read & lane_control_q.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    out_tag_q         <= s5_tag;
-    out_status_q      <= s5_status;
+    if (lane_control_q.start) begin
+      out_tag_q <= read_tag_q;
+    end
+    if (lane_control_q.last) begin
+      out_status_q <= last_status_q;
+    end
     separate_stokes_x <= separate_x;
     separate_stokes_y <= separate_y;
   end

@@ -138,7 +138,5 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
   The testbench does not compare the noise-diode pin.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
-- The reorder buffer maps to 4,096 small two-port stand-in macros, which will
-  be hard to place.
 - STAT_FFT_OVERFLOW counts cycles with an overflow pulse, not spectra.
 - A table access waits for the unit's answer without a timeout.
