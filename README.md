@@ -145,5 +145,3 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
   (`dv/coverage/known_missed.txt` lists them with their reasons).
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
-- The reorder buffer maps to 4,096 small two-port stand-in macros, which will
-  be hard to place.
