@@ -38,10 +38,16 @@ Notation
 --------
 
 We write L = LOG2_POINTS, m = L-3 and M = 2^m. Data are complex with 18-bit
-signed parts. W_K^e = exp(-2 pi j e / K). ``>>`` is an arithmetic shift right.
-sat(v) clips each part to -131,071 .. 131,071, and a stage saturates when
-either part of any of its results falls outside that range before the clip.
-bit_i(t) is bit i of t.
+signed parts. W_K^e = exp(-2 pi j e / K). sat(v) clips each part to
+-131,071 .. 131,071, and a stage saturates when either part of any of its
+results falls outside that range before the clip. bit_i(t) is bit i of t.
+
+Every rounding in the FFT is rnd_k(v), the exact integer v divided by 2^k and
+rounded to the nearest integer, where a quotient exactly halfway between two
+integers goes to the even one (round half to even). For example
+rnd_1(3) = 2, rnd_1(5) = 2, rnd_1(-3) = -2 and rnd_1(-1) = 0. The clip, where
+there is one, follows the rounding. The twiddle generator's own rounding is
+not part of this rule and stays as the twiddle generator note defines it.
 
 Radix-2 stages are numbered s = 0 to L-1 in data order. Lane stages are
 s = 0 to m-1 and the cross-lane stages are s = m, m+1 and m+2. Bit s of the
@@ -53,7 +59,7 @@ Stage rounding
 Every butterfly result v (a sum or difference of two 18-bit values) is
 rounded and clipped by its stage:
 
-* with the stage's shift bit set, R(v) = sat((v + 1) >> 1), which cannot clip,
+* with the stage's shift bit set, R(v) = sat(rnd_1(v)), which cannot clip,
 * with the bit clear, R(v) = sat(v).
 
 The real and imaginary parts are treated separately.
@@ -63,10 +69,11 @@ Complex multiply
 
 Every non-trivial rotation by a twiddle w = wr + j wi (16-bit Q1.15) is
 
-* re = sat((zr wr - zi wi + 2^14) >> 15)
-* im = sat((zr wi + zi wr + 2^14) >> 15)
+* re = sat(rnd_15(zr wr - zi wi))
+* im = sat(rnd_15(zr wi + zi wr))
 
-with exact 35-bit sums before the shift. A clip in a multiply counts as a
+with exact 35-bit sums before the rounding. Because the clip follows the
+rounding, a sum that rounds to -131,072 clips. A clip in a multiply counts as a
 saturation of the stage whose results it rotates. Multiplications by -j
 (re, im) -> (im, -re) are exact and never clip.
 
@@ -124,19 +131,21 @@ the frame. Saturations of r_1 and r_3 count for stage m.
 Default shift schedule
 ----------------------
 
-The default schedule is 17'h0AAAA at every LOG2_POINTS, which shifts every odd
-stage. The PFB gives about 8,500 LSB rms per part for white noise of 20 LSB
-rms at the ADC. An unshifted stage raises the rms by sqrt(2) and a shifted one
-lowers it by sqrt(2), so the level stays between 8,500 and 12,000 LSB rms at
-every stage and leaves about 21 dB of headroom to the clip. Rounding and twiddle
-noise then sit about 74 dB below the signal (measured against NumPy on
-Gaussian frames of 8,500 LSB rms at every LOG2_POINTS), well clear of the
--60 dB target for the channel powers.
+The default schedule is 17'h15554 at every LOG2_POINTS. It leaves stages 0 and
+1 unshifted and shifts every even stage from stage 2 on. The PFB gives about
+8,500 LSB rms per part for white noise of 20 LSB rms at the ADC. An unshifted
+stage raises the rms by sqrt(2) and a shifted one lowers it by sqrt(2), so the
+level stays between 12,000 and 17,000 LSB rms after every stage and leaves
+about 17 dB of headroom to the clip. At L = 17 the schedule has eight shifts,
+so a spectrum carries the same gain as under the earlier 17'h0AAAA. Each
+shift comes one stage later, where the signal is larger against the rounding
+step. Together with convergent rounding this keeps the rounding noise low
+enough for an X-only input to leave the Y channels 80 dB down.
 
 A spectrum's bins carry a gain of 2^(-S) against the unscaled DFT, with S the
 number of set schedule bits below L. A steady tone gains much more than noise,
 so under the default schedule a complex tone clips once its amplitude at the
-FFT input exceeds about 131,071 2^S / N (256 LSB at L = 17, 4,096 LSB at
+FFT input exceeds about 131,071 2^S / N (256 LSB at L = 17, 2,048 LSB at
 L = 10). Tests with strong tones, such as the two-tone case, must set more
 shift bits.
 
@@ -185,6 +194,20 @@ input. Each twiddle index is computed eight cycles ahead of its data. The
 index register takes one cycle and the generator six, and every complex
 multiplier registers its own copy of the twiddle in the last cycle, because a
 rotator's single generator drives eight lanes.
+
+Every butterfly of the lane stages and of the cross-lane stages is one
+``kfs_fft_butterfly``, and both kinds of rotator take their twiddle request
+position and frame attributes from one ``kfs_fft_rotator_frame``. The
+rounding adds no logic level to the critical paths:
+
+* In a butterfly, the carry that rounds a halved result depends only on the
+  two low bits of the exact result, which come from the operands' two low
+  bits, so it enters the same adder as before.
+* In ``kfs_fft_cmul`` the sums are split at bit 15 in the cycle after the
+  products. The last cycle adds the half, detects a tie from the low part
+  (zero after the half is added) and clears the LSB of the result on a tie.
+  The tie test runs beside the carry add, and the products keep their own
+  cycle.
 
 =============================  ==========  ==============================
 Pipeline element               Cycles      Count

@@ -10,11 +10,13 @@ rtl/ingress/kfs_ingress_sine_table.sv
 rtl/ingress/kfs_ingress_source.sv
 rtl/pfb/kfs_pfb.sv
 rtl/fft/kfs_fft.sv
+rtl/fft/kfs_fft_butterfly.sv
 rtl/fft/kfs_fft_cmul.sv
 rtl/fft/kfs_fft_cross.sv
 rtl/fft/kfs_fft_delay.sv
 rtl/fft/kfs_fft_lane_rotator.sv
 rtl/fft/kfs_fft_rotator.sv
+rtl/fft/kfs_fft_rotator_frame.sv
 rtl/fft/kfs_fft_sdf_stage.sv
 rtl/fft/kfs_twiddle.sv
 rtl/fft/kfs_twiddle_table.sv

@@ -1,4 +1,4 @@
-// Complex multiply by a Q1.15 twiddle with rounding and symmetric saturation.
+// Complex multiply by a Q1.15 twiddle with convergent rounding and symmetric saturation.
 module kfs_fft_cmul
   import kfs_pkg::*;
 #(
@@ -78,13 +78,24 @@ module kfs_fft_cmul
   end
 
   // ROUND AND SATURATE
+  // Adding the half rounds a tie up. A tie leaves the low part at zero after
+  // the half is added, and clearing the result's LSB then gives the even
+  // neighbour. The tie test runs beside the carry add, off the s2 flops.
+  logic signed [HIGH_W-1:0] re_up;
+  logic signed [HIGH_W-1:0] im_up;
+  logic                     re_tie;
+  logic                     im_tie;
   logic signed [HIGH_W-1:0] re_sum;
   logic signed [HIGH_W-1:0] im_sum;
   logic                     re_over;
   logic                     im_over;
 
-  assign re_sum = re_high_s2 + HIGH_W'(re_low_s2 >>> ROUND_SHIFT);
-  assign im_sum = im_high_s2 + HIGH_W'(im_low_s2 >>> ROUND_SHIFT);
+  assign re_up  = re_high_s2 + HIGH_W'(re_low_s2 >>> ROUND_SHIFT);
+  assign im_up  = im_high_s2 + HIGH_W'(im_low_s2 >>> ROUND_SHIFT);
+  assign re_tie = ~|re_low_s2[ROUND_SHIFT-1:0];
+  assign im_tie = ~|im_low_s2[ROUND_SHIFT-1:0];
+  assign re_sum = {re_up[HIGH_W-1:1], re_up[0] & ~re_tie};
+  assign im_sum = {im_up[HIGH_W-1:1], im_up[0] & ~im_tie};
   // Out of range when the bits above the data sign differ, or at -2^17
   function automatic logic out_of_range(input logic signed [HIGH_W-1:0] value);
     logic all_ones;

@@ -24,54 +24,7 @@ module kfs_fft_cross
   localparam int unsigned FIRST_STAGE = POSITION_W;
   localparam int unsigned MULTIPLY_CYCLES = 3;
   localparam int unsigned CYCLES = 3 + MULTIPLY_CYCLES;
-  localparam logic signed [DATA_W:0] DATA_MAX = (DATA_W + 1)'((1 << (DATA_W - 1)) - 1);
   localparam logic signed [TWIDDLE_W-1:0] HALF_ROOT = 16'sd23170;  // 32768 cos(pi/4), rounded down
-
-  // a + b or a - b with the rounding one in the same adder
-  function automatic logic [DATA_W:0] combine(input logic signed [DATA_W-1:0] a,
-                                              input logic signed [DATA_W-1:0] b,
-                                              input logic subtract, input logic shift);
-    logic signed [  DATA_W:0] total;
-    logic signed [DATA_W-1:0] value;
-    logic                     over;
-    if (subtract) begin
-      total = (DATA_W + 1)'(a) - (DATA_W + 1)'(b) + (DATA_W + 1)'(shift);
-    end else begin
-      total = (DATA_W + 1)'(a) + (DATA_W + 1)'(b) + (DATA_W + 1)'(shift);
-    end
-    value = shift ? DATA_W'(total >>> 1) : DATA_W'(total);
-    over = !shift && ((total[DATA_W] ^ total[DATA_W-1])
-        || (total[DATA_W] && total[DATA_W-1] && !(|total[DATA_W-2:0])));
-    if (over) begin
-      value = total[DATA_W] ? -DATA_W'(DATA_MAX) : DATA_W'(DATA_MAX);
-    end
-    return {over, value};
-  endfunction
-
-  // Sum and difference of two points. With rotate set, b is taken as -j b,
-  // which only swaps parts and flips one operation.
-  function automatic logic [4*DATA_W:0] butterfly(input kfs_complex_t a, input kfs_complex_t b,
-                                                  input logic shift, input logic rotate);
-    logic signed [DATA_W-1:0] operand_re;
-    logic signed [DATA_W-1:0] operand_im;
-    logic        [  DATA_W:0] sum_re;
-    logic        [  DATA_W:0] sum_im;
-    logic        [  DATA_W:0] difference_re;
-    logic        [  DATA_W:0] difference_im;
-    operand_re = rotate ? b.im : b.re;
-    operand_im = rotate ? b.re : b.im;
-    sum_re = combine(a.re, operand_re, 1'b0, shift);
-    sum_im = combine(a.im, operand_im, rotate, shift);
-    difference_re = combine(a.re, operand_re, 1'b1, shift);
-    difference_im = combine(a.im, operand_im, !rotate, shift);
-    return {
-      sum_re[DATA_W] | sum_im[DATA_W] | difference_re[DATA_W] | difference_im[DATA_W],
-      sum_re[DATA_W-1:0],
-      sum_im[DATA_W-1:0],
-      difference_re[DATA_W-1:0],
-      difference_im[DATA_W-1:0]
-    };
-  endfunction
 
   function automatic kfs_complex_t minus_j(input kfs_complex_t value);
     minus_j.re = value.im;
@@ -79,21 +32,32 @@ module kfs_fft_cross
   endfunction
 
   // STAGE M
+  kfs_complex_t             first_sum       [4];
+  kfs_complex_t             first_difference[4];
+  logic               [3:0] first_lane_over;
   kfs_complex_lanes_t       first_s1;
   logic                     first_over;
   logic                     valid_s1;
   logic               [1:0] shift_s1;
 
+  for (genvar l = 0; l < 4; l++) begin : g_first
+    kfs_fft_butterfly u_butterfly (
+        .a         (data_in[l]),
+        .b         (data_in[l+4]),
+        .shift     (upstream_shift[FIRST_STAGE]),
+        .rotate    (1'b0),
+        .sum       (first_sum[l]),
+        .difference(first_difference[l]),
+        .saturated (first_lane_over[l])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    logic [3:0] over;
     for (int l = 0; l < 4; l++) begin
-      logic [4*DATA_W:0] result;
-      result = butterfly(data_in[l], data_in[l+4], upstream_shift[FIRST_STAGE], 1'b0);
-      first_s1[l]   <= {result[4*DATA_W-1:3*DATA_W], result[3*DATA_W-1:2*DATA_W]};
-      first_s1[l+4] <= {result[2*DATA_W-1:DATA_W], result[DATA_W-1:0]};
-      over[l] = result[4*DATA_W];
+      first_s1[l]   <= first_sum[l];
+      first_s1[l+4] <= first_difference[l];
     end
-    first_over <= |over;
+    first_over <= |first_lane_over;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,26 +145,37 @@ module kfs_fft_cross
 
   // STAGE M+1
   // The -j on lanes 3 and 7 is applied inside the next butterfly.
-  kfs_complex_lanes_t second_s5;
-  logic               second_over;
-  logic               valid_s5;
-  logic               shift_s5;
-  logic               stage_m_over_s5;
+  kfs_complex_t             second_sum       [4];
+  kfs_complex_t             second_difference[4];
+  logic               [3:0] second_lane_over;
+  kfs_complex_lanes_t       second_s5;
+  logic                     second_over;
+  logic                     valid_s5;
+  logic                     shift_s5;
+  logic                     stage_m_over_s5;
+
+  for (genvar g = 0; g < LANES; g += 4) begin : g_second_group
+    for (genvar l = 0; l < 2; l++) begin : g_second
+      kfs_fft_butterfly u_butterfly (
+          .a         (rotated_s4[g+l]),
+          .b         (rotated_s4[g+l+2]),
+          .shift     (shift_q[MULTIPLY_CYCLES-1][0]),
+          .rotate    (1'b0),
+          .sum       (second_sum[g/2+l]),
+          .difference(second_difference[g/2+l]),
+          .saturated (second_lane_over[g/2+l])
+      );
+    end
+  end
 
   always_ff @(posedge clk) begin
-    logic [3:0] over;
     for (int g = 0; g < LANES; g += 4) begin
       for (int l = 0; l < 2; l++) begin
-        logic         [4*DATA_W:0] result;
-        kfs_complex_t              difference;
-        result = butterfly(rotated_s4[g+l], rotated_s4[g+l+2], shift_q[MULTIPLY_CYCLES-1][0], 1'b0);
-        difference = {result[2*DATA_W-1:DATA_W], result[DATA_W-1:0]};
-        second_s5[g+l]   <= {result[4*DATA_W-1:3*DATA_W], result[3*DATA_W-1:2*DATA_W]};
-        second_s5[g+l+2] <= difference;
-        over[g/2+l] = result[4*DATA_W];
+        second_s5[g+l]   <= second_sum[g/2+l];
+        second_s5[g+l+2] <= second_difference[g/2+l];
       end
     end
-    second_over <= |over;
+    second_over <= |second_lane_over;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,20 +191,31 @@ module kfs_fft_cross
   end
 
   // STAGE M+2
-  logic third_over;
-  logic valid_s6;
-  logic earlier_over_s6;
+  kfs_complex_t       third_sum       [4];
+  kfs_complex_t       third_difference[4];
+  logic         [3:0] third_lane_over;
+  logic               third_over;
+  logic               valid_s6;
+  logic               earlier_over_s6;
+
+  for (genvar l = 0; l < LANES; l += 2) begin : g_third
+    kfs_fft_butterfly u_butterfly (
+        .a         (second_s5[l]),
+        .b         (second_s5[l+1]),
+        .shift     (shift_s5),
+        .rotate    ((l % 4) == 2),
+        .sum       (third_sum[l/2]),
+        .difference(third_difference[l/2]),
+        .saturated (third_lane_over[l/2])
+    );
+  end
 
   always_ff @(posedge clk) begin
-    logic [3:0] over;
     for (int l = 0; l < LANES; l += 2) begin
-      logic [4*DATA_W:0] result;
-      result = butterfly(second_s5[l], second_s5[l+1], shift_s5, (l % 4) == 2);
-      data_out[l]   <= {result[4*DATA_W-1:3*DATA_W], result[3*DATA_W-1:2*DATA_W]};
-      data_out[l+1] <= {result[2*DATA_W-1:DATA_W], result[DATA_W-1:0]};
-      over[l/2] = result[4*DATA_W];
+      data_out[l]   <= third_sum[l/2];
+      data_out[l+1] <= third_difference[l/2];
     end
-    third_over <= |over;
+    third_over <= |third_lane_over;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -20,21 +20,30 @@ module kfs_fft_lane_rotator
     output logic                                    saturated
 );
 
-  localparam int unsigned FRAME_CYCLES = 1 << POSITION_W;
   localparam int unsigned MULTIPLY_CYCLES = 3;
-  localparam int unsigned TWIDDLE_LEAD = 8;  // index register, generator, multiplier copy
 
-  // OUTPUT BIN
+  // FRAME AND OUTPUT BIN
   logic [POSITION_W-1:0] request_position;
   logic [POSITION_W-1:0] bin;
+  logic [     LANES-1:0] lane_saturated;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_position <= '0;
-    end else begin
-      request_position <= frame_position_next - POSITION_W'((LATENCY - TWIDDLE_LEAD) % FRAME_CYCLES);
-    end
-  end
+  kfs_fft_rotator_frame #(
+      .LOG2_POINTS(LOG2_POINTS),
+      .LATENCY    (LATENCY)
+  ) u_frame (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .frame_position_next (frame_position_next),
+      .upstream_valid      (upstream_valid),
+      .upstream_shift      (upstream_shift),
+      .upstream_overflow   (upstream_overflow),
+      .multiplier_saturated(|lane_saturated),
+      .request_position    (request_position),
+      .frame_valid         (frame_valid),
+      .frame_shift         (frame_shift),
+      .frame_overflow      (frame_overflow),
+      .saturated           (saturated)
+  );
 
   always_comb begin
     for (int i = 0; i < POSITION_W; i++) begin
@@ -52,11 +61,10 @@ module kfs_fft_lane_rotator
     end
   end
 
-  assign data_out[0] = lane0_q[MULTIPLY_CYCLES-1];
+  assign data_out[0]       = lane0_q[MULTIPLY_CYCLES-1];
+  assign lane_saturated[0] = 1'b0;
 
   // LANES 1 TO 7
-  logic [LANES-1:1] lane_saturated;
-
   for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
     logic        [LOG2_POINTS-1:0] index_q;
     logic signed [  TWIDDLE_W-1:0] twiddle_re;
@@ -83,39 +91,6 @@ module kfs_fft_lane_rotator
         .data_out  (data_out[lane]),
         .saturated (lane_saturated[lane])
     );
-  end
-
-  // FRAME ATTRIBUTES
-  logic [POSITION_W-1:0] position_out;
-  logic                  frame_last;
-  logic                  overflow_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      position_out <= '0;
-    end else begin
-      position_out <= frame_position_next - POSITION_W'((LATENCY + MULTIPLY_CYCLES) % FRAME_CYCLES);
-    end
-  end
-  assign frame_last = position_out == POSITION_W'(FRAME_CYCLES - 1);
-  assign saturated  = frame_valid & (|lane_saturated);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_valid    <= 1'b0;
-      frame_shift    <= '0;
-      overflow_q     <= 1'b0;
-      frame_overflow <= 1'b0;
-    end else begin
-      if (frame_last) begin
-        frame_valid    <= upstream_valid;
-        frame_shift    <= upstream_shift;
-        frame_overflow <= overflow_q | saturated | upstream_overflow;
-        overflow_q     <= 1'b0;
-      end else begin
-        overflow_q <= overflow_q | saturated;
-      end
-    end
   end
 
 endmodule

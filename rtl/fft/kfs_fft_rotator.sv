@@ -21,16 +21,32 @@ module kfs_fft_rotator
     output logic                                    saturated
 );
 
-  localparam int unsigned FRAME_CYCLES = 1 << POSITION_W;
-  localparam int unsigned MULTIPLY_CYCLES = 3;
-  localparam int unsigned TWIDDLE_LEAD = 8;  // index register, generator, multiplier copy
   localparam int unsigned REMAINDER_W = POSITION_W - 2 - 2 * PAIR;
   localparam int unsigned LOW_BIT = POSITION_W - 2 - 2 * PAIR;
 
+  // FRAME AND TWIDDLE POSITION
+  logic [POSITION_W-1:0] request_position;
+  logic [     LANES-1:0] lane_saturated;
+
+  kfs_fft_rotator_frame #(
+      .LOG2_POINTS(LOG2_POINTS),
+      .LATENCY    (LATENCY)
+  ) u_frame (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .frame_position_next (frame_position_next),
+      .upstream_valid      (upstream_valid),
+      .upstream_shift      (upstream_shift),
+      .upstream_overflow   (upstream_overflow),
+      .multiplier_saturated(|lane_saturated),
+      .request_position    (request_position),
+      .frame_valid         (frame_valid),
+      .frame_shift         (frame_shift),
+      .frame_overflow      (frame_overflow),
+      .saturated           (saturated)
+  );
+
   // TWIDDLE INDEX
-  // The index is formed eight cycles ahead from the frame position, so the
-  // twiddle meets its data at the multiplier input.
-  logic        [ POSITION_W-1:0] request_position;
   logic        [            1:0] multiple;
   logic        [REMAINDER_W-1:0] remainder;
   logic        [ POSITION_W-1:0] exponent;
@@ -38,13 +54,6 @@ module kfs_fft_rotator
   logic signed [  TWIDDLE_W-1:0] twiddle_re;
   logic signed [  TWIDDLE_W-1:0] twiddle_im;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_position <= '0;
-    end else begin
-      request_position <= frame_position_next - POSITION_W'((LATENCY - TWIDDLE_LEAD) % FRAME_CYCLES);
-    end
-  end
   assign multiple  = {request_position[LOW_BIT], request_position[LOW_BIT+1]};
   assign remainder = request_position[REMAINDER_W-1:0];
   assign exponent  = POSITION_W'((POSITION_W'(remainder) * POSITION_W'(multiple)) << (2 * PAIR));
@@ -63,8 +72,6 @@ module kfs_fft_rotator
   );
 
   // MULTIPLY
-  logic [LANES-1:0] lane_saturated;
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     kfs_fft_cmul u_cmul (
         .clk       (clk),
@@ -74,39 +81,6 @@ module kfs_fft_rotator
         .data_out  (data_out[lane]),
         .saturated (lane_saturated[lane])
     );
-  end
-
-  // FRAME ATTRIBUTES
-  logic [POSITION_W-1:0] position_out;
-  logic                  frame_last;
-  logic                  overflow_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      position_out <= '0;
-    end else begin
-      position_out <= frame_position_next - POSITION_W'((LATENCY + MULTIPLY_CYCLES) % FRAME_CYCLES);
-    end
-  end
-  assign frame_last = position_out == POSITION_W'(FRAME_CYCLES - 1);
-  assign saturated  = frame_valid & (|lane_saturated);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_valid    <= 1'b0;
-      frame_shift    <= '0;
-      overflow_q     <= 1'b0;
-      frame_overflow <= 1'b0;
-    end else begin
-      if (frame_last) begin
-        frame_valid    <= upstream_valid;
-        frame_shift    <= upstream_shift;
-        frame_overflow <= overflow_q | saturated | upstream_overflow;
-        overflow_q     <= 1'b0;
-      end else begin
-        overflow_q <= overflow_q | saturated;
-      end
-    end
   end
 
 endmodule

@@ -25,7 +25,6 @@ module kfs_fft_sdf_stage
   localparam int unsigned SPAN = 1 << (POSITION_W - 1 - STAGE);
   localparam int unsigned HALF_BIT = POSITION_W - 1 - STAGE;
   localparam bit SECOND_OF_PAIR = (STAGE % 2) == 1;
-  localparam logic signed [DATA_W:0] DATA_MAX = (DATA_W + 1)'((1 << (DATA_W - 1)) - 1);
 
   // POSITIONS
   // Positions are registered from the input counter's next value, so the
@@ -90,69 +89,29 @@ module kfs_fft_sdf_stage
   end
 
   // BUTTERFLY
-  // The stage's -j is folded into the choice of add or subtract, and the
-  // rounding one into the same adder, so no negation sits on the path.
-  function automatic logic [DATA_W:0] combine(input logic signed [DATA_W-1:0] a,
-                                              input logic signed [DATA_W-1:0] b,
-                                              input logic subtract, input logic shift);
-    logic signed [  DATA_W:0] total;
-    logic signed [DATA_W-1:0] value;
-    logic                     over;
-    if (subtract) begin
-      total = (DATA_W + 1)'(a) - (DATA_W + 1)'(b) + (DATA_W + 1)'(shift);
-    end else begin
-      total = (DATA_W + 1)'(a) + (DATA_W + 1)'(b) + (DATA_W + 1)'(shift);
-    end
-    value = shift ? DATA_W'(total >>> 1) : DATA_W'(total);
-    over = !shift && ((total[DATA_W] ^ total[DATA_W-1])
-        || (total[DATA_W] && total[DATA_W-1] && !(|total[DATA_W-2:0])));
-    if (over) begin
-      value = total[DATA_W] ? -DATA_W'(DATA_MAX) : DATA_W'(DATA_MAX);
-    end
-    return {over, value};
-  endfunction
-
+  // The stage's -j is applied inside the butterfly, so no negation sits on
+  // the path.
   kfs_complex_lanes_t delay_in;
   kfs_complex_lanes_t delay_out;
   kfs_complex_lanes_t result;
   logic [LANES-1:0] lane_over;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      kfs_complex_t              point;
-      kfs_complex_t              head;
-      logic                      shift;
-      logic signed  [DATA_W-1:0] operand_re;
-      logic signed  [DATA_W-1:0] operand_im;
-      logic         [  DATA_W:0] sum_re;
-      logic         [  DATA_W:0] sum_im;
-      logic         [  DATA_W:0] difference_re;
-      logic         [  DATA_W:0] difference_im;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    kfs_complex_t sum;
+    kfs_complex_t difference;
 
-      point = data_in[lane];
-      head = delay_out[lane];
-      shift = compute_shift_q[STAGE];
+    kfs_fft_butterfly u_butterfly (
+        .a         (delay_out[lane]),
+        .b         (data_in[lane]),
+        .shift     (compute_shift_q[STAGE]),
+        .rotate    (rotate),
+        .sum       (sum),
+        .difference(difference),
+        .saturated (lane_over[lane])
+    );
 
-      // -j (re, im) is (im, -re)
-      operand_re = rotate ? point.im : point.re;
-      operand_im = rotate ? point.re : point.im;
-      sum_re = combine(head.re, operand_re, 1'b0, shift);
-      sum_im = combine(head.im, operand_im, rotate, shift);
-      difference_re = combine(head.re, operand_re, 1'b1, shift);
-      difference_im = combine(head.im, operand_im, !rotate, shift);
-      lane_over[lane] = sum_re[DATA_W] | sum_im[DATA_W] | difference_re[DATA_W]
-          | difference_im[DATA_W];
-
-      if (second_half) begin
-        result[lane].re   = sum_re[DATA_W-1:0];
-        result[lane].im   = sum_im[DATA_W-1:0];
-        delay_in[lane].re = difference_re[DATA_W-1:0];
-        delay_in[lane].im = difference_im[DATA_W-1:0];
-      end else begin
-        result[lane]   = head;
-        delay_in[lane] = point;
-      end
-    end
+    assign result[lane]   = second_half ? sum : delay_out[lane];
+    assign delay_in[lane] = second_half ? difference : data_in[lane];
   end
 
   kfs_fft_delay #(

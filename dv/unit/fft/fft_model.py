@@ -4,7 +4,7 @@ import numpy as np
 
 DATA_MAX = (1 << 17) - 1
 LANES = 8
-DEFAULT_SHIFT = 0x0AAAA
+DEFAULT_SHIFT = 0x15554
 HALF_ROOT = 23170
 
 
@@ -59,9 +59,18 @@ def twiddle(log2_points, index):
 
 # ARITHMETIC
 
+def _round_half_even(value, bits):
+    """value / 2^bits rounded to the nearest integer, ties to the even one."""
+    quotient = value >> bits
+    remainder = value - (quotient << bits)
+    half = 1 << (bits - 1)
+    up = (remainder > half) | ((remainder == half) & ((quotient & 1) == 1))
+    return quotient + up.astype(np.int64)
+
+
 def _round(value, shift):
     if shift:
-        value = (value + 1) >> 1
+        value = _round_half_even(value, 1)
     over = np.abs(value) > DATA_MAX
     return np.clip(value, -DATA_MAX, DATA_MAX), over
 
@@ -76,8 +85,8 @@ def _butterfly(a_re, a_im, b_re, b_im, shift):
 
 
 def _cmul(z_re, z_im, w_re, w_im):
-    re = (z_re * w_re - z_im * w_im + (1 << 14)) >> 15
-    im = (z_re * w_im + z_im * w_re + (1 << 14)) >> 15
+    re = _round_half_even(z_re * w_re - z_im * w_im, 15)
+    im = _round_half_even(z_re * w_im + z_im * w_re, 15)
     over = (np.abs(re) > DATA_MAX) | (np.abs(im) > DATA_MAX)
     return np.clip(re, -DATA_MAX, DATA_MAX), np.clip(im, -DATA_MAX, DATA_MAX), over
 
