@@ -206,7 +206,7 @@ values outside its range.
 =====================  =======  =============================  ===========
 Register               Bits     Field                          Reset
 =====================  =======  =============================  ===========
-FFT_SHIFT              [16:0]   ``fft_shift``, bit s stage s   0x0AAAA
+FFT_SHIFT              [16:0]   ``fft_shift``, bit s stage s   0x15554
 STOKES_SHIFT           [4:0]    ``stokes_shift``               17
 SK_M                   [8:0]    ``sk_m``                       64
 SK_S2_SHIFT            [4:0]    ``sk_s2_shift``                10

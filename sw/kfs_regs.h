@@ -72,7 +72,7 @@
 #define KFS_SOURCE_TONE_STEP        0x0134u
 
 #define KFS_FFT_SHIFT_MASK          0x0001FFFFu
-#define KFS_FFT_SHIFT_DEFAULT       0x0000AAAAu
+#define KFS_FFT_SHIFT_DEFAULT       0x00015554u
 #define KFS_STOKES_SHIFT_MASK       0x0000001Fu
 #define KFS_STOKES_SHIFT_DEFAULT    17u
 #define KFS_SK_M_MASK               0x000001FFu

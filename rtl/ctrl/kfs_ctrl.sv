@@ -133,7 +133,7 @@ module kfs_ctrl
   localparam int unsigned COMMAND_ARM = 3;
   localparam int unsigned COMMAND_STATS_CLEAR = 8;
 
-  localparam logic [FFT_STAGES_MAX-1:0] FFT_SHIFT_DEFAULT = 17'h0AAAA;
+  localparam logic [FFT_STAGES_MAX-1:0] FFT_SHIFT_DEFAULT = 17'h15554;
 
   localparam kfs_cfg_t CFG_DEFAULT = '{
       fft_shift: FFT_SHIFT_DEFAULT,

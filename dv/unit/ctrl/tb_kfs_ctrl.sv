@@ -81,7 +81,7 @@ module tb_kfs_ctrl;
   localparam int I_RECORD_DROPPED = 8;
   localparam int I_FFT_OVERFLOW = 9;
 
-  localparam logic [31:0] FFT_SHIFT_RESET = 32'h0000_AAAA;
+  localparam logic [31:0] FFT_SHIFT_RESET = 32'h0001_5554;
 
   // CLOCK, RESET, CYCLE COUNT
   logic clk = 1'b0;
