@@ -55,6 +55,29 @@ kfs_fft        LOG2_POINTS=17       macros  not run             -9,798, see belo
 kfs_fft_delay  DEPTH=8192           macros  -9,913              -9,800, see below
 =============  ===================  ======  ==================  ===================
 
+Convergent rounding
+~~~~~~~~~~~~~~~~~~~
+
+Rounding half to even changed the last cycle of ``kfs_fft_cmul`` and the carry
+into each butterfly adder. We timed one multiplier alone
+(``syn/timing_fft.sh kfs_fft_cmul``) on a copy of the RTL before the change and
+on the RTL after it, and read the worst flop-to-flop slack of each cycle from
+the same netlists. The whole-unit figure is set by the products from the data
+input, which carries the 781 ps input delay that a multiplier inside the FFT
+does not see, so it is left out.
+
+================================  ==========  ==========
+Cycle of ``kfs_fft_cmul``         Before      After
+================================  ==========  ==========
+products, from the twiddle copy   +228        +156
+rounding and saturation           +1,130      +1,000
+================================  ==========  ==========
+
+The products are the same RTL in both runs, so their 72 ps difference is
+ABC's mapping varying between runs. The rounding cycle keeps 1,000 ps of
+slack, so the products were not split and the FFT latency is unchanged. The
+FFT as a whole has not been timed again since the change.
+
 The LOG2_POINTS=17 row is the final RTL. A full endpoint report was made only
 on an earlier run with the multiplier fix and without the delay line fix. In
 that run the worst slack outside the delay RAMs was +72 ps, again in the

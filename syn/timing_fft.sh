@@ -2,7 +2,7 @@
 set -euo pipefail
 
 if [ $# -lt 1 ] || [ $# -gt 2 ]; then
-  echo "usage: $0 kfs_fft|kfs_twiddle [LOG2_POINTS], or $0 kfs_fft_delay [DEPTH]" >&2
+  echo "usage: $0 kfs_fft|kfs_twiddle [LOG2_POINTS], $0 kfs_fft_delay [DEPTH] or $0 kfs_fft_cmul" >&2
   exit 2
 fi
 
@@ -13,8 +13,8 @@ export TMPDIR=/tmp
 flow_home="${FLOW_HOME:-/opt/orfs/flow}"
 lib_source="$flow_home/platforms/asap7/lib/NLDM"
 
-# The delay line of one lane stage can be timed alone, which is much faster
-# than the whole FFT when only the RAM interface is of interest.
+# The delay line of one lane stage and one complex multiplier can be timed
+# alone, which is much faster than the whole FFT.
 unit="$1"
 case "$unit" in
   kfs_fft | kfs_twiddle)
@@ -24,6 +24,9 @@ case "$unit" in
   kfs_fft_delay)
     size="${2:-8192}"
     param="DEPTH=$size"
+    ;;
+  kfs_fft_cmul)
+    param="FIXED_TWIDDLE=0"
     ;;
   *)
     echo "unknown unit $unit" >&2
