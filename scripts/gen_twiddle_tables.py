@@ -58,19 +58,38 @@ def check(log2_points, coarse, fine_table):
     return worst
 
 
-def emit(lines, log2_points, coarse, fine_table):
-    lines.append(f"      {log2_points}: begin")
-    lines.append("        unique case (coarse_index)")
-    for a, (cos_value, sin_value) in enumerate(coarse):
-        lines.append(f"          8'd{a}: coarse_next = {{18'd{cos_value}, 18'd{sin_value}}};")
-    lines.append("          default: coarse_next = 'x;")
-    lines.append("        endcase")
-    lines.append("        unique case (fine_index)")
-    for b, (cos_value, sin_value) in enumerate(fine_table):
-        lines.append(f"          7'd{b}: fine_next = {{18'd{cos_value}, 18'd{sin_value}}};")
-    lines.append("          default: fine_next = 'x;")
-    lines.append("        endcase")
-    lines.append("      end")
+WORD_BITS = 36
+COARSE_ROWS = 256
+FINE_ROWS = 128
+
+
+def columns(table, rows):
+    """One constant per word bit, bit a of a column holding entry a."""
+    words = [(cos_value << 18) | sin_value for cos_value, sin_value in table]
+    result = []
+    for bit in reversed(range(WORD_BITS)):
+        column = 0
+        for entry, word in enumerate(words):
+            column |= ((word >> bit) & 1) << entry
+        result.append(f"{rows}'h{column:0{rows // 4}x}")
+    return result
+
+
+def emit(lines, name, rows, per_size):
+    lines.append(f"  function automatic {name}_columns_t {name}_table(int unsigned log2_points);")
+    lines.append("    unique case (log2_points)")
+    for log2_points, table in per_size:
+        lines.append(f"      {log2_points}:")
+        lines.append("      return {")
+        column_lines = columns(table, rows)
+        for index, column in enumerate(column_lines):
+            separator = "," if index < len(column_lines) - 1 else ""
+            lines.append(f"        {column}{separator}")
+        lines.append("      };")
+    lines.append(f"      default: return {name}_columns_t'(0);")
+    lines.append("    endcase")
+    lines.append("  endfunction")
+    lines.append("")
 
 
 def main():
@@ -90,31 +109,44 @@ def main():
         ");",
         "",
         "  // TABLES",
-        "  // Entries are round(2^17 cos) and round(2^17 sin), unsigned.",
-        "  logic [35:0] coarse_next;",
-        "  logic [35:0] fine_next;",
+        "  // Entries are round(2^17 cos) and round(2^17 sin), unsigned, with cos in",
+        "  // bits 35:18 of a word. Each table is held as one constant per word bit,",
+        "  // indexed by the entry number. Synthesis turns a case statement of whole",
+        "  // words into a ROM over the flow's 4,096-bit memory limit, and a single",
+        "  // column stays far below it.",
+        "  typedef logic [35:0][255:0] coarse_columns_t;",
+        "  typedef logic [35:0][127:0] fine_columns_t;",
         "",
-        "  always_comb begin",
-        "    coarse_next = 'x;",
-        "    fine_next   = 'x;",
-        "    unique case (LOG2_POINTS)",
     ]
+    coarse_per_size = []
+    fine_per_size = []
     for log2_points in LOG2_POINTS_RANGE:
         coarse, fine_table = tables(log2_points)
         worst = check(log2_points, coarse, fine_table)
         if worst > 1.0:
             sys.exit(f"LOG2_POINTS {log2_points}: error {worst:.3f} LSB exceeds the bound")
         print(f"LOG2_POINTS {log2_points}: worst error {worst:.4f} LSB")
-        emit(lines, log2_points, coarse, fine_table)
+        if len(coarse) > COARSE_ROWS or len(fine_table) > FINE_ROWS:
+            sys.exit(f"LOG2_POINTS {log2_points}: table longer than its index")
+        coarse_per_size.append((log2_points, coarse))
+        fine_per_size.append((log2_points, fine_table))
+    emit(lines, "coarse", COARSE_ROWS, coarse_per_size)
+    emit(lines, "fine", FINE_ROWS, fine_per_size)
     lines += [
-        "      default: begin",
-        "        coarse_next = 'x;",
-        "        fine_next   = 'x;",
-        "      end",
-        "    endcase",
+        "  localparam coarse_columns_t COARSE = coarse_table(LOG2_POINTS);",
+        "  localparam fine_columns_t FINE = fine_table(LOG2_POINTS);",
+        "",
+        "  // READ",
+        "  logic [35:0] coarse_next;",
+        "  logic [35:0] fine_next;",
+        "",
+        "  always_comb begin",
+        "    for (int i = 0; i < 36; i++) begin",
+        "      coarse_next[i] = COARSE[i][coarse_index];",
+        "      fine_next[i]   = FINE[i][fine_index];",
+        "    end",
         "  end",
         "",
-        "  // REGISTERED READ",
         "  always_ff @(posedge clk) begin",
         "    {coarse_cos, coarse_sin} <= coarse_next;",
         "    {fine_cos, fine_sin}     <= fine_next;",
