@@ -257,5 +257,5 @@ default schedule, L = 10 to 17         20 LSB rms noise through the default PFB 
 ``dv/unit/fft/run.sh`` runs three runs of 16 frames at L = 10, 11 and 12 and the
 default-schedule check at every size. ``dv/unit/fft/run_full.sh`` runs six
 frames at L = 17 in about two minutes. The measured errors against NumPy are
-about -74 dB for noise frames, and the channel power error of the default
-schedule is between -74 and -78 dB.
+-76.3, -75.9 and -75.6 dB for noise frames at L = 10, 11 and 12, and the
+channel power error of the default schedule is between -76.1 and -79.5 dB.
