@@ -189,8 +189,10 @@ Each lane stage keeps its differences in a delay line of D_j words and outputs
 one result per cycle. Delay lines of 128 words and more are single-port RAMs of
 D_j/2-2 double words per stage, eight lanes wide (read on one cycle, written on
 the next). The remaining four words of delay are the three cycles of RAM read
-latency and the output register. Shorter delay lines
-are flops. All stages are positioned from one frame position counter at the
+latency and the output register. Shorter delay lines are shift chains of
+flops, in which every word moves on every cycle. An addressed ring of 16 to 64
+words of 288 bits would be an array over 4,096 bits, which synthesis collects
+as a memory outside the RAM wrappers. All stages are positioned from one frame position counter at the
 input. Each twiddle index is computed eight cycles ahead of its data. The
 index register takes one cycle and the generator six, and every complex
 multiplier registers its own copy of the twiddle in the last cycle, because a
@@ -228,12 +230,12 @@ Memories
 =======================  =================================  =============
 Memory                   Organization                       Bits (2^17)
 =======================  =================================  =============
-stage j, D_j >= 128      D_j/2-1 words x 576 bits, 1 port   (D_j-2) x 288
-stage j, D_j < 128       flops                              D_j x 288
+stage j, D_j >= 128      D_j/2-2 words x 576 bits, 1 port   (D_j-4) x 288
+stage j, D_j < 128       shift chain of flops               D_j x 288
 =======================  =================================  =============
 
-At L = 17 the RAMs hold 16,256 - 14 = 16,242 lane words per lane position
-(4,677,696 bits) and the flops the other 127 + 14 words per lane.
+At L = 17 the RAMs hold 16,256 - 28 = 16,228 lane words per lane position
+(4,673,664 bits) and the flops the other 127 + 28 words per lane.
 
 Verification
 ------------

@@ -86,41 +86,25 @@ module kfs_fft_delay #(
           ? read_data_q[WIDTH+slice*SLICE_W+:SLICE_W] : read_data_q[slice*SLICE_W+:SLICE_W];
     end
 
-  end else if (DEPTH > 1) begin : g_flops
-    // FLOP RING
-    localparam int unsigned ENTRIES = DEPTH - 1;
-    localparam int unsigned POINTER_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  end else begin : g_flops
+    // SHIFT CHAIN
+    // Short delay lines are a chain of registers in one packed vector, and
+    // every word moves on every cycle. An addressed ring of 16 to 64 words
+    // would be an array over 4,096 bits, which synthesis collects as a
+    // memory that the flow refuses outside the RAM wrappers.
+    logic [DEPTH-1:0][WIDTH-1:0] chain_q;
 
-    logic [POINTER_W-1:0] pointer_q;
-    logic [    WIDTH-1:0] ring       [ENTRIES];
-    logic [    WIDTH-1:0] data_out_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pointer_q <= '0;
-      end else begin
-        pointer_q <= (pointer_q == POINTER_W'(ENTRIES - 1)) ? '0 : pointer_q + 1'b1;
+    always_ff @(posedge clk) begin
+      chain_q[0] <= data_in;
+      for (int i = 1; i < DEPTH; i++) begin
+        chain_q[i] <= chain_q[i-1];
       end
     end
 
-    always_ff @(posedge clk) begin
-      data_out_q <= ring[pointer_q];
-      ring[pointer_q] <= data_in;
-    end
-
-    assign data_out = data_out_q;
-
-  end else begin : g_register
-    logic [WIDTH-1:0] data_out_q;
-
-    always_ff @(posedge clk) begin
-      data_out_q <= data_in;
-    end
-
-    assign data_out = data_out_q;
+    assign data_out = chain_q[DEPTH-1];
 
     /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_reset;  // a single register needs no pointer
+    logic unused_reset;  // a chain needs no pointer
     assign unused_reset = rst_n;
     /* verilator lint_on UNUSEDSIGNAL */
   end
