@@ -150,12 +150,12 @@ nominal capacity of the stand-in macros that hold them.
      - 462,316.1
      - 685
    * - ``kfs_fft``
-     - 4,677,696
-     - failed
+     - 4,673,664
+     - not finished
      -
      -
      -
-     - 70
+     -
    * - ``kfs_separate``
      - 4,718,592
      - 6,029,312
@@ -215,21 +215,23 @@ nominal capacity of the stand-in macros that hold them.
 
 The SRAM check passes with 43,819,072 logical bits against the limit of
 44,000,000. The macro and area totals leave out ``kfs_fft`` and ``kfs_sk``,
-so ``make synth`` still exits non-zero.
+so ``make synth`` still exits non-zero. The ``kfs_fft`` row is from a later
+run of that unit alone (``syn/run_synth.sh --one kfs_fft``), after the RAM
+wrappers took their three-cycle read latency, and the other rows and the
+totals are from the earlier run of every unit.
 
 Notes on the figures:
 
-- ``kfs_fft`` stops at the flow's memory check. The flop rings of
-  ``rtl/fft/kfs_fft_delay.sv`` line 68 hold 63, 31 and 15 words of 288 bits
-  in stages 7 to 9, and Yosys turns the 13 coarse twiddle tables of
-  ``rtl/fft/kfs_twiddle_table.sv`` lines 671 to 802 into ROMs of 256 x 35
-  bits. All of them are over 4,096 bits. Its logical bits come from the
-  hierarchy alone.
+- ``kfs_fft`` keeps its short delay lines (16 to 64 words of 288 bits) as
+  shift chains in one packed vector and each twiddle table as one constant
+  per entry bit. Flop rings and case tables of those sizes become memories
+  over 4,096 bits, which the flow's memory check refuses. The largest memory
+  that Yosys collects in the unit is 1,152 bits.
 - ``kfs_sk`` stops at the same check, because the pipeline array ``old_q``
   of ``rtl/sk/kfs_sk.sv`` line 214 is one entry of 9,728 bits, which Yosys
   collects as a memory.
 - The FFT keeps the short delay lines and the registers around each delay
-  RAM in flops outside the wrappers, so its row is 40,608 bits below the N-8
+  RAM in flops outside the wrappers, so its row is 44,640 bits below the N-8
   words of 36 bits in the architecture's On-chip SRAM budget.
 - The reorder buffer of ``kfs_separate`` needs two ports, and the largest
   two-port stand-in holds 8,192 bits. The tiling picks the shape with the

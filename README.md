@@ -28,9 +28,9 @@ top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
 - Polyphase FIR of 4 taps by N branches per polarization, with 18-bit
   coefficients stored for the symmetric half and loaded over APB.
 - N-point FFT as eight radix-2² delay-feedback lanes, a lane rotator and a
-  cross-lane 8-point stage, 18-bit data with rounding, a host-set shift per
-  stage, symmetric saturation and sticky per-stage overflow. Twiddles are
-  16-bit, octant-folded coarse-fine, within one LSB.
+  cross-lane 8-point stage, 18-bit data with convergent rounding, a host-set
+  shift per stage, symmetric saturation and sticky per-stage overflow.
+  Twiddles are 16-bit, octant-folded coarse-fine, within one LSB.
 - Separation of the two real spectra from the packed complex one, with
   self-paired bins 0 and N/2, in natural channel order.
 - Spectral kurtosis per channel and polarization over blocks of 16 to 256
@@ -90,9 +90,9 @@ initial state on fixed seeds.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.0 dB | `make targets` |
-| Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.029 dB | `make targets` |
-| X-only white noise, Y against X at the separation output | 80 dB down | 74.5 dB | `make targets` |
+| Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.9 dB | `make targets` |
+| Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.067 dB | `make targets` |
+| X-only white noise, Y against X at the separation output | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
@@ -108,17 +108,18 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 
 ## Known issues
 
-- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10), against
-  80 dB. The leak is the FFT's rounding noise. No shift schedule with safe
-  headroom reaches 80 dB on the model (best -77.5 dB). Round half to even in
-  the FFT stages with the schedule 17'h15554 reaches -80.1 dB on the model,
-  and one guard bit reaches -82.2 dB but costs SRAM beyond the limit. Neither
-  is in the RTL yet.
-- `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
-  words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
-  the flow refuses. `kfs_sk` failed for the same reason, and its pipeline copy
-  has since been packed, but `make synth` has not been rerun on it. Their SRAM
-  bits in the total come from elaboration.
+- The FFT now rounds half to even at every rounding point, with the default
+  schedule 17'h15554. The figures that `make targets` measures on the RTL
+  alone (power error, two-tone, X-only, SK) are from the new RTL. The
+  top-level suite, the full-size end-to-end case and `make model` compare with
+  the reference model and have not been rerun with a model that rounds the
+  same way, so their rows above are from the previous RTL.
+- `make synth` has not been rerun for every unit. On `kfs_fft` at full size
+  the flow's memory check passes (largest memory 1,152 bits), and the run
+  passed generic synthesis and flop mapping but had not finished mapping when
+  last checked. `kfs_sk` failed the memory check, and its pipeline copy has
+  since been packed, but `make synth` has not been rerun on it. The SRAM
+  bits of both units in the total come from elaboration.
 - At full size the FFT's RAM delay lines fail timing before placement by
   about 9.8 ns. The address and write enable of the stage-0 delay RAM drive
   288 macros, and the RAM wrapper's row select drives a 32-to-1 read
