@@ -28,9 +28,9 @@ top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
 - Polyphase FIR of 4 taps by N branches per polarization, with 18-bit
   coefficients stored for the symmetric half and loaded over APB.
 - N-point FFT as eight radix-2² delay-feedback lanes, a lane rotator and a
-  cross-lane 8-point stage, 18-bit data with rounding, a host-set shift per
-  stage, symmetric saturation and sticky per-stage overflow. Twiddles are
-  16-bit, octant-folded coarse-fine, within one LSB.
+  cross-lane 8-point stage, 18-bit data with convergent rounding, a host-set
+  shift per stage, symmetric saturation and sticky per-stage overflow.
+  Twiddles are 16-bit, octant-folded coarse-fine, within one LSB.
 - Separation of the two real spectra from the packed complex one, with
   self-paired bins 0 and N/2, in natural channel order.
 - Spectral kurtosis per channel and polarization over blocks of 16 to 256
@@ -91,10 +91,9 @@ initial state on fixed seeds.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.0 dB | `make targets` |
-| Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.029 dB | `make targets` |
-| X-only white noise, Y against X at the separation output | 80 dB down | 74.5 dB | `make targets` |
-| X-only white noise, Y against X (model, FFT rounding half to even) | 80 dB down | 80.1 dB | `make model` |
+| Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.9 dB | `make targets` |
+| Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.067 dB | `make targets` |
+| X-only white noise, Y against X at the separation output | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
@@ -110,18 +109,6 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 
 ## Known issues
 
-- X-only white noise leaves Y 74.5 dB down at 2^17 (78.1 dB at 2^10) in the
-  RTL, against 80 dB. The leak is the FFT's rounding noise. The reference
-  model rounds half to even at every FFT rounding point with the default
-  schedule 17'h15554 and reaches 80.1 dB (`make model`). The RTL still rounds
-  half up with 17'h0AAAA, so every top-level case whose results pass through
-  the FFT fails against the model until it follows, and these cases are listed
-  in `dv/tests/known_failures.txt`.
-- `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
-  words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
-  the flow refuses. `kfs_sk` failed for the same reason, and its pipeline copy
-  has since been packed, but `make synth` has not been rerun on it. Their SRAM
-  bits in the total come from elaboration.
 - At full size the FFT's RAM delay lines fail timing before placement by
   about 9.8 ns. The address and write enable of the stage-0 delay RAM drive
   288 macros, and the RAM wrapper's row select drives a 32-to-1 read
