@@ -29,10 +29,7 @@ synth:
 	status=0; syn/run_synth.sh || status=1; python3 syn/report.py || status=1; exit $$status
 
 timing:
-	for unit in kfs_ingress kfs_pfb kfs_separate kfs_stokes kfs_sk kfs_integrator kfs_filterbank; do \
-	  syn/timing_unit.sh $$unit || exit 1; done
-	syn/timing_fft.sh kfs_twiddle 17
-	syn/timing_fft.sh kfs_fft 10
+	syn/timing_all.sh
 
 coverage:
 	scripts/coverage.sh

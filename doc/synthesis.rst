@@ -120,7 +120,9 @@ cross-check disagrees or the total is over the limit.
 Results
 -------
 
-The figures below are those printed by ``make synth`` on the current tree.
+The figures below were printed by ``syn/report.py`` after
+``syn/run_synth.sh`` had run the units listed, one at a time, which is what
+``make synth`` runs. They are for the RTL with the three-cycle RAM wrappers.
 Bits are logical bits as the RTL declares them, and macro bits are the
 nominal capacity of the stand-in macros that hold them.
 
@@ -139,117 +141,84 @@ nominal capacity of the stand-in macros that hold them.
      - 16,384
      - 16,384
      - 2 fakeram7_256x32
-     - 4,416.5
+     - 4,529.3
      - 688.0
-     - 156
-   * - ``kfs_pfb``
-     - 11,010,048
-     - 11,010,048
-     - 96 fakeram7_256x256, 576 fakeram7_256x32
-     - 18,981.1
-     - 462,316.1
-     - 685
+     - 226
    * - ``kfs_fft``
-     - 4,677,696
+     - 4,673,664
      - failed
      -
      -
      -
-     - 70
-   * - ``kfs_separate``
-     - 4,718,592
-     - 6,029,312
-     - 4,096 fakeregfile_32x46
-     - 30,206.5
-     - 337,563.6
-     - 953
+     - 103
    * - ``kfs_stokes``
      - 0
      - 0
      - none
-     - 9,849.1
+     - 10,552.3
      - 0
-     - 553
+     - 678
    * - ``kfs_sk``
      - 10,027,008
-     - failed
-     -
-     -
-     -
-     - 35
-   * - ``kfs_integrator``
-     - 9,437,184
-     - 9,437,184
-     - 1,152 fakeram7_128x64
-     - 17,607.1
-     - 396,270.7
-     - 475
-   * - ``kfs_filterbank``
-     - 3,145,728
-     - 3,186,688
-     - 1,152 fakeram7_64x21, 1,024 fakeram7_64x25
-     - 13,504.0
-     - 133,810.6
-     - 419
+     - 10,133,504
+     - 1,216 fakeram7_256x32, 128 fakeram7_64x21
+     - 20,975.1
+     - 425,509.4
+     - 1,345
    * - ``kfs_dma``
      - 786,432
      - 786,432
      - 96 fakeregfile_128x64
-     - 12,029.4
+     - 12,371.5
      - 26,418.0
-     - 250
+     - 407
    * - ``kfs_ctrl``
      - 0
      - 0
      - none
      - 1,631.2
      - 0
-     - 86
-   * - Total
-     - 43,819,072
-     - 30,466,048
-     - 8,194
-     - 108,224.9
-     - 1,357,067.1
-     -
+     - 162
 
-The SRAM check passes with 43,819,072 logical bits against the limit of
-44,000,000. The macro and area totals leave out ``kfs_fft`` and ``kfs_sk``,
-so ``make synth`` still exits non-zero.
+``kfs_pfb``, ``kfs_separate``, ``kfs_integrator`` and ``kfs_filterbank`` have
+not been synthesized with the new wrappers yet, so ``make synth`` has not
+completed on the current tree and its SRAM total is not checked. Their
+logical bits do not change with the wrappers. The wrappers remove 4,032
+logical bits from ``kfs_fft`` (one 576-bit word from each of its seven RAM
+delay lines), so the total of the last complete run, 43,819,072 bits, becomes
+43,815,040 bits against the limit of 44,000,000.
 
 Notes on the figures:
 
 - ``kfs_fft`` stops at the flow's memory check. The flop rings of
-  ``rtl/fft/kfs_fft_delay.sv`` line 68 hold 63, 31 and 15 words of 288 bits
+  ``rtl/fft/kfs_fft_delay.sv`` line 95 hold 63, 31 and 15 words of 288 bits
   in stages 7 to 9, and Yosys turns the 13 coarse twiddle tables of
   ``rtl/fft/kfs_twiddle_table.sv`` lines 671 to 802 into ROMs of 256 x 35
   bits. All of them are over 4,096 bits. Its logical bits come from the
   hierarchy alone.
-- ``kfs_sk`` stops at the same check, because the pipeline array ``old_q``
-  of ``rtl/sk/kfs_sk.sv`` line 214 is one entry of 9,728 bits, which Yosys
-  collects as a memory.
-- The FFT keeps the short delay lines and the registers around each delay
-  RAM in flops outside the wrappers, so its row is 40,608 bits below the N-8
-  words of 36 bits in the architecture's On-chip SRAM budget.
-- The reorder buffer of ``kfs_separate`` needs two ports, and the largest
-  two-port stand-in holds 8,192 bits. The tiling picks the shape with the
-  least capacity, which is fakeregfile_32x46, so the buffer takes 4,096
-  macros and 6.03 Mbit for 4.72 Mbit of data. That count matters for
-  placement more than for the bit limit.
-- The filterbank's 184-bit gain and offset words do not fill whole macro
-  columns, which costs 40,960 bits of padding.
+- ``kfs_sk`` now passes, because its packed pipeline copy ``old_q`` stays in
+  flops. Its 8-bit mask RAM of 8,192 words takes 128 fakeram7_64x21, which
+  hold 172,032 bits for 65,536, because no stand-in shape is narrower.
+- The port registers, row selects and read registers of the wrappers add
+  flops to every unit with macros. ``kfs_ingress`` grew from 4,416.5 to
+  4,529.3 µm² and ``kfs_dma`` from 12,029.4 to 12,371.5 µm², partly for the
+  longer forwarding history of the histogram and the deeper output queue of
+  the DMA.
+- With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
+  capacity and count now go to fakeram7_256x32, with half the rows. This moves
+  the FFT's RAM delay lines and the integrator RAM to that shape. The reorder
+  buffer of ``kfs_separate`` keeps fakeregfile_32x46.
 - Macro area dominates every unit with memory. The fakeram figures are
   stand-ins and say nothing about the density of a real memory compiler.
-- Wall times are for two units at a time on a shared 8-core machine, and they
-  varied by up to a factor of two between runs.
+- Wall times are for one unit at a time beside a timing run on a shared
+  8-core machine, and they vary by up to a factor of two between runs.
 
 What was not run
 ----------------
 
-- The netlists are not timed. The synth step does not run timing, and a
-  timing report on the unbuffered netlist means little. On ``kfs_pfb``, for
-  example, a net on the coefficient RAM address path drives 580 loads until
-  the floorplan step buffers it. Timing is left to ``make pnr``.
+- The netlists of ``make synth`` are not timed, because their nets are not
+  buffered yet. ``make timing`` synthesizes each unit again, builds the fanout
+  trees and times it, as the note on timing at 384 MHz describes.
 - The top level is not synthesized as one block, only unit by unit.
 - The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which
   checks its syntax and port names but not the paths.

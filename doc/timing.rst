@@ -1,43 +1,46 @@
-Unit timing at 384 MHz
-======================
+Timing at 384 MHz
+=================
 
-We time the front and back units of the chain one at a time, after synthesis
+We time every unit alone at full size (``LOG2_POINTS`` = 17), after synthesis
 to the ASAP7 standard cells at the slow corner, against the single 384 MHz
-clock (2,604 ps). Each figure below comes from ``syn/timing_unit.sh <unit>``,
-which synthesizes the unit alone, builds fanout trees and runs static timing.
-The numbers are pre-placement estimates. Placement, wires and clock skew are
-covered by a fixed margin rather than measured.
+clock (2,604 ps). ``make timing`` runs ``syn/timing_all.sh``, which calls
+``syn/timing_unit.sh <unit>`` for every unit, two at a time, and writes the
+table of results to ``build/timing/report.txt``. The target fails when a unit
+gives no slack or a negative one. The numbers are pre-placement estimates.
+Placement, wires and clock skew are covered by a fixed margin rather than
+measured.
 
 Method
 ------
 
-The script reads the unit's own lines of ``rtl/kfs.f`` with the package and the
-RAM wrappers, and runs three steps.
+The script reads the unit's own lines of ``rtl/kfs.f`` with the package and
+the RAM wrappers, and runs three steps.
 
 - Yosys reads the SystemVerilog with ``read_slang``, flattens the unit and maps
   it with ``dfflibmap`` and ABC (delay target 2,604 ps) to the RVT cells of the
   slow-corner NLDM Liberty files (``AO``, ``INVBUF``, ``OA``, ``SEQ`` and
   ``SIMPLE``, SS). The cells the layout flow excludes are excluded here too.
 - OpenROAD removes the buffers ABC inserted and rebuilds the fanout trees with
-  ``repair_design`` at a maximum fanout of 16 and zero wire length. Without this step a RAM tile address or a
-  wide select sits on one driver and reads as tens of nanoseconds, which says
-  nothing about the logic. The resizer also buffers the carry nodes of long
-  adders, so adders read somewhat slower than they will after placement.
-- OpenSTA in the same run reports the worst paths with the constraints of
-  ``syn/timing_unit.sdc``.
+  ``repair_design`` at a maximum fanout of 16 and zero wire length. Without
+  this step a macro address or a wide select sits on one driver and reads as
+  tens of nanoseconds, which says nothing about the logic.
+- OpenSTA in the same run reports the worst paths, the worst slack and the
+  worst slacks of the paths that start at an input or end at an output.
 
 The RAM wrappers are built with ``KFS_ASAP7_MACROS``, so every array over
 4,096 bits becomes the stand-in macros that the layout flow uses, with their
-own Liberty timing (218 ps clock to output, 50 ps setup). This keeps the
-synthesis small enough to run at full size, LOG2_POINTS=17, and every figure
-below is at that size. ``KFS_TIMING_RAMS=flops`` with a smaller
-``KFS_LOG2_POINTS`` keeps the arrays in flops instead, which is useful for a
-quick look at the logic around a RAM but not for the figures, because the
-read multiplexer of a flop array is not the path the macros have.
-``KFS_TIMING_STA_ONLY=1`` repeats the timing step on the last netlist.
+own Liberty timing (218 ps clock to output, 50 ps setup). Smaller arrays,
+including the flop delay lines of the FFT, are flops. The twiddle generator
+(``kfs_twiddle``) is timed alone as well as inside ``kfs_fft``.
+``KFS_TIMING_RAMS=flops`` with a smaller ``KFS_LOG2_POINTS`` keeps the arrays
+in flops, which is useful for a quick look at the logic but not for the
+figures. ``KFS_TIMING_STA_ONLY=1`` repeats the timing step on the last
+netlist.
 
 Constraints and margin
 ----------------------
+
+``syn/timing_unit.sdc`` holds the constraints.
 
 =========================  ==========================================================
 Item                       Setting
@@ -46,68 +49,126 @@ Clock                      ``clk``, 2,604 ps
 Setup uncertainty          521 ps (20% of the period)
 Input delay, max and min   781 ps and 130 ps (30% and 5%), driven by ``BUFx2``
 Output delay, max and min  781 ps and 130 ps, load 3.9 fF
+``pps`` input delay        1,302 ps and 260 ps, as in ``syn/constraint.sdc``
 ``rst_n``                  false path
 =========================  ==========================================================
 
 Wire load is not modelled before placement, so we hold back a fifth of the
-period as setup uncertainty. A path with zero slack in the tables has about
-2,080 ps of cell delay plus the setup time of its endpoint, and every path
-over about 2,100 ps fails. The reset net is left untimed here because its
-buffer tree only exists after placement, and the layout flow times it. The
-port budgets assume that a neighbouring unit spends at most 30% of the cycle
-on either side of a unit port.
+period as setup uncertainty. A path with zero slack has about 2,080 ps of cell
+delay plus the setup time of its endpoint. The reset net is left untimed here
+because its buffer tree only exists after placement, and the layout flow times
+it. No clock is relaxed and no other path is excepted.
+
+Timing measures in the RTL
+--------------------------
+
+The measures below were taken in the RTL where a unit missed the margin. Each
+keeps the behaviour and the latency at the unit's ports.
+
+- RAM wrappers. The address, enables and write data of a large RAM drove up
+  to 288 macro pins from one register, and the row select fed a 32-to-1
+  multiplexer over 576 bits in the cycle after the read, which put the FFT's
+  stage 0 delay line 9.8 ns over the limit. The wrappers now register their
+  ports once per block of at most 32 macros, hold a one-hot row select per 32
+  bits of read data and register the multiplexer output. The read latency is
+  three cycles, and every unit absorbs the two extra cycles inside, as its
+  own note describes.
+- ``kfs_fft_cmul``. One twiddle generator serves the eight lanes of a rotator,
+  so each twiddle bit drove 16 multipliers. Each complex multiplier registers
+  its own copy of the twiddle, kept apart by a ``keep`` attribute because
+  Yosys would merge the equal registers, and the rotators form their twiddle
+  index one cycle earlier.
+- ``kfs_fft_delay``. The output half select of a RAM delay line is held in
+  eight copies of 36 bits each, and the hold register loads on every cycle.
+- ``kfs_stokes``. Stage 2 registers the four partial products of each output,
+  and stage 3 sums them, with the low nine bits summed on their own so that
+  the widest adder stays at 28 bits.
+- ``kfs_sk_eval``. M enters the S2 product as three 3-bit parts, and the
+  partial products are summed over stages 2 and 3.
+- ``kfs_ingress_histogram``. The program length is stored as it arrives, and
+  the end test compares the next beat count with it, so no borrow chain sits
+  behind the input port.
 
 Results
 -------
 
 Slack is the worst setup slack with the margin applied, in picoseconds.
-Before is the RTL as it was handed over and after is the RTL with the
-changes below. The worst path is named by the register or port at each end.
+Input and output are the worst slacks of the paths that start at an input or
+end at an output. Cells are counted after mapping, before the fanout trees.
+Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it,
+on the RTL with the three-cycle RAM wrappers.
 
-==================  =======  ======  =====  ============================================================
-Unit                Cells    Before  After  Worst path after the changes
-==================  =======  ======  =====  ============================================================
-``kfs_ingress``     25,903   -73     200    commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_pfb``         137,699  654     654    frame valid input to the coefficient RAM enable
-``kfs_separate``    275,708  542     542    ``fft_separate_frame.frame_start`` to a control register
-``kfs_stokes``      67,244   -25     107    stage 1 registers to one 18 x 10 partial product (stage 2)
-``kfs_sk``          233,109  -63     98     ``params_q`` (s2_shift) to ``xx_term_s4``, S2 term rounding
-``kfs_integrator``  145,875  329     329    ``release_data_q`` to the header output
-``kfs_filterbank``  111,850  332     332    ``r3_ctx`` to ``u_pack.s1_high``
-==================  =======  ======  =====  ============================================================
+==================  =======  ======  ======  ======  ============================================================
+Unit                Cells    Slack   Input   Output  Worst path
+==================  =======  ======  ======  ======  ============================================================
+``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
+``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the first product register of ``kfs_fft_cmul``
+``kfs_dma``         75,338   -392    561     886     ring 1 ``open_q`` to ``close_drop_count`` and ``credit_q``
+``kfs_ctrl``        10,083   -1,261  -1,261  -542    ``apb_paddr`` through the register decode to ``u_pps.spectrum_high_q``
+``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
+==================  =======  ======  ======  ======  ============================================================
 
-Cells are counted after mapping, before the fanout trees are built, for the
-RTL after the changes.
+``kfs_pfb``, ``kfs_separate``, ``kfs_stokes``, ``kfs_sk``, ``kfs_integrator``
+and ``kfs_filterbank`` have not been timed with the new RAM wrappers yet. The
+run of ``kfs_separate`` was stopped to give the smaller units the machine.
+Their last figures, from before the wrappers registered their ports, were 654,
+542, 107, 98, 329 and 332 ps, and the wrappers only add registers at the RAM
+ports, but these are not results of the current RTL.
 
-Changes
--------
+``kfs_dma`` misses the margin by 392 ps. The path runs from the open-record
+flag of the ring 1 ingest through the admission decision into the 28-bit
+credit sum and the 32-bit drop count of the record close, about 45 gates in
+one cycle. The DMA was not timed before, and the RAM change does not touch
+this logic. We have not pipelined it yet.
 
-Three units failed the margin. Every change keeps the behaviour and latency
-at the unit's ports, so the unit tests and documents stand unchanged.
+``kfs_ctrl`` misses the margin by 1,261 ps at its inputs and 542 ps at its
+outputs. The worst path runs from ``apb_paddr`` through the register decode
+and a chain of wide ORs into the PPS spectrum register (``spectrum_high_q``).
+The control unit was not timed before either, and its RTL is not changed here.
 
-- ``kfs_stokes``: stage 2 formed both 18 x 9 partial products of an output
-  and summed them in the same cycle (2,099 ps). Stage 2 now registers the
-  four partial products of each output, and stage 3 sums them. The low nine
-  bits are summed on their own and their carry joins the upper sum, so the
-  widest adder stays at 28 bits.
-- ``kfs_sk_eval``: stage 1 multiplied S2 by the upper four bits of M (2,137 ps,
-  including the fanout of M to all eight evaluators). M now enters as three
-  3-bit parts, and the partial products are summed over stages 2 and 3. The
-  product is not used before stage 6, so no stage was added.
-- ``kfs_ingress_histogram``: the program length from ``live.histogram_cycles``
-  was decremented on its way into a register, which put a 32-bit borrow chain
-  behind the input port (2,122 ps). The length is now stored as it arrives,
-  and the end test compares the next beat count with it.
+``kfs_fft`` misses the margin by 226 ps in the 18 x 16 products of
+``kfs_fft_cmul``, from the registered twiddle copy to the first product
+register (``re_re_s1`` and ``im_re_s1``). ABC maps each product as an array
+with a ripple-carry final adder, and the worst endpoints are in the lane
+rotator of lane 7 and the rotators of stages 3, 5 and 11. Twenty endpoints
+fail, with a total negative slack of 1,724 ps. The RAM delay lines no longer
+appear among them. On its own, the stage 0 delay line (``kfs_fft_delay`` with
+DEPTH=8192, 288 stand-in macros) now has 1,014 ps of slack at its output and
+1,282 ps at every register, where it had -9,800 ps. The products can be split
+over two cycles, at the cost of one cycle per rotator and a new FFT latency,
+which is the FFT's own change to make.
+
+Paths between units
+-------------------
+
+The top level (``kfs_top``) connects unit ports directly, with two
+exceptions that we found by reading it. The reset synchronizer drives
+``rst_n`` of every unit, which is a false path here. ``chain_busy``, the OR of
+six frame valids and the busy outputs of the integrator and the filterbank,
+feeds ``kfs_ctrl`` through two levels of gates.
+
+Each unit's figures apply the 521 ps margin and assume that its neighbour
+takes 781 ps of the cycle. A path across a boundary therefore fits in the
+cycle, with the margin counted once, when the output slack of the sender and
+the input slack of the receiver add up to at least 521 ps. For
+``chain_busy`` the two gate levels (about 50 ps) come on top.
+
+With the figures above the check holds for every path into ``kfs_dma``
+(input slack 561 ps) and for the paths into and out of ``kfs_fft`` (678 ps
+and 1,187 ps). It fails for every path that starts or ends in ``kfs_ctrl``,
+whose port slacks are negative, including ``chain_busy``, and for the
+ingress paths, which have 198 ps at each side and would need 323 ps at the
+control or PFB side. The pairs that involve the units not yet timed are not
+checked.
 
 Not measured
 ------------
 
-- The FFT, twiddle generator, DMA, control and the top level were not timed
-  with this script.
 - Hold was not checked, because the clock tree and wires do not exist before
   placement.
 - Only the slow corner was timed.
 - The stand-in macros carry fixed delays, so RAM timing is only as good as
   their Liberty files.
-- Paths between units are covered only by the 30% port budgets, not timed
-  across the boundary.
+- The top level is not timed as one block. Its paths between units are
+  covered by the check above.
+

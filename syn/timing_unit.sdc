@@ -14,6 +14,14 @@ set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $data_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clk_period}] [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# PPS comes from the board, retimed to clk, over a longer path than a unit
+# neighbour, so it gets half the cycle as in the layout constraints.
+set pps [get_ports -quiet pps]
+if {[llength $pps] > 0} {
+  set_input_delay -clock clk -max [expr {0.50 * $clk_period}] $pps
+  set_input_delay -clock clk -min [expr {0.10 * $clk_period}] $pps
+}
 set_load 3.898 [all_outputs]
 
 # RESET

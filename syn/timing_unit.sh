@@ -14,7 +14,12 @@ flow_home="${FLOW_HOME:-/opt/orfs/flow}"
 lib_dir="$flow_home/platforms/asap7/lib/NLDM"
 
 unit="$1"
-unit_dir="rtl/${unit#kfs_}"
+unit_file=$(grep -m1 "/${unit}\.sv$" rtl/kfs.f || true)
+if [ -z "$unit_file" ]; then
+  echo "$unit is not in rtl/kfs.f" >&2
+  exit 2
+fi
+unit_dir=$(dirname "$unit_file")
 log2_points="${KFS_LOG2_POINTS:-17}"
 rams="${KFS_TIMING_RAMS:-macros}"
 work="$root/build/timing/$unit"
@@ -69,7 +74,7 @@ while read -r line; do
 done < rtl/kfs.f
 
 params=""
-if grep -Eq "parameter[^;]*\bLOG2_POINTS\b" "$unit_dir/$unit.sv"; then
+if grep -Eq "parameter[^;]*\bLOG2_POINTS\b" "$unit_file"; then
   params="LOG2_POINTS=$log2_points"
 fi
 

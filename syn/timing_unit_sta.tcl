@@ -32,4 +32,21 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout net} -digits 1 > $work/paths.txt
 report_worst_slack -max -digits 1 > $work/worst_slack.txt
 report_tns -digits 1 > $work/tns.txt
+
+# PORT SLACKS
+# The paths that cross a unit boundary are checked from these two figures.
+set ports [open $work/port_slack.txt w]
+foreach {name from to} [list input [all_inputs -no_clocks] {} output {} [all_outputs]] {
+  if {$name eq "input"} {
+    set paths [find_timing_paths -from $from -path_delay max -group_path_count 1]
+  } else {
+    set paths [find_timing_paths -to $to -path_delay max -group_path_count 1]
+  }
+  if {[llength $paths] == 0} {
+    puts $ports "worst $name slack none"
+  } else {
+    puts $ports [format "worst %s slack %.1f" $name [get_property [lindex $paths 0] slack]]
+  }
+}
+close $ports
 exit

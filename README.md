@@ -69,7 +69,7 @@ Other targets run outside CI because they take long.
 | `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL (about 20 minutes) |
 | `make model` | the target measurements on the reference model at 2^17 |
 | `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, SRAM bits and cell area (about 30 minutes) |
-| `make timing` | post-synthesis static timing per unit at the slow corner |
+| `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 Python 3 with NumPy and SciPy, and the OpenROAD flow scripts for `make synth`
@@ -98,12 +98,12 @@ initial state on fixed seeds.
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
 | Top-level runs passing (19 scenarios matched record for record with the model, and the reset probe), 2^10 | all | 20 of 20 | `make test` |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
-| On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,819,072 bits | `make synth` |
+| On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits (last complete run 43,819,072, less 4,032 bits of FFT delay RAM) | `make synth` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.3% lines, 96.5% branches | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 
 `doc/synthesis.rst` gives the bits, macros and cell area per unit, and
-`doc/timing.rst` and `doc/timing_fft.rst` the worst slack per unit. The
+`doc/timing.rst` the worst slack per unit. The
 reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 
 ## Known issues
@@ -116,16 +116,16 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
   is in the RTL yet.
 - `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
   words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
-  the flow refuses. `kfs_sk` failed for the same reason, and its pipeline copy
-  has since been packed, but `make synth` has not been rerun on it. Their SRAM
-  bits in the total come from elaboration.
-- At full size the FFT's RAM delay lines fail timing before placement by
-  about 9.8 ns. The address and write enable of the stage-0 delay RAM drive
-  288 macros, and the RAM wrapper's row select drives a 32-to-1 read
-  multiplexer over 576 bits in the cycle after the read. `make timing` does not
-  run this size, and `doc/timing_fft.rst` gives the command. Every other timed
-  unit meets 384 MHz with a 20% margin before placement. The DMA, control and
-  top level are not timed.
+  the flow refuses. Its SRAM bits in the total come from elaboration.
+  `kfs_pfb`, `kfs_separate`, `kfs_integrator` and `kfs_filterbank` have not
+  been synthesized with the three-cycle RAM wrappers yet.
+- `make timing` misses the 20% margin in three units: `kfs_fft` by 226 ps in
+  the 18 x 16 twiddle products, `kfs_dma` by 392 ps in the ring 1 record
+  admission and close counters, and `kfs_ctrl` by 1,261 ps from the APB
+  address through the register decode. The FFT's RAM delay lines now meet
+  timing. `kfs_pfb`, `kfs_separate`, `kfs_stokes`, `kfs_sk`, `kfs_integrator`
+  and `kfs_filterbank` have not been timed with the new wrappers yet, so the
+  budget check of paths between units is incomplete.
 - `make pnr` is not built, and no layout has been run.
 - Full-rate throughput without drops is shown at 2^10 in the top-level suite
   and at 2^14 in the DMA unit test, not at 2^17.
