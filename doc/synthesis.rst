@@ -165,6 +165,20 @@ nominal capacity of the stand-in macros that hold them.
      - 20,975.1
      - 425,509.4
      - 1,345
+   * - ``kfs_integrator``
+     - 9,437,184
+     - 9,437,184
+     - 1,152 fakeram7_256x32
+     - 7,918.7
+     - 396,270.7
+     - 237
+   * - ``kfs_filterbank``
+     - 3,145,728
+     - 3,186,688
+     - 1,152 fakeram7_64x21, 1,024 fakeram7_64x25
+     - 9,213.1
+     - 133,810.6
+     - 523
    * - ``kfs_dma``
      - 786,432
      - 786,432
@@ -180,8 +194,8 @@ nominal capacity of the stand-in macros that hold them.
      - 0
      - 162
 
-``kfs_pfb``, ``kfs_separate``, ``kfs_integrator`` and ``kfs_filterbank`` have
-not been synthesized with the new wrappers yet, so ``make synth`` has not
+``kfs_pfb`` and ``kfs_separate`` have not been synthesized with the new
+wrappers yet, so ``make synth`` has not
 completed on the current tree and its SRAM total is not checked. Their
 logical bits do not change with the wrappers. The wrappers remove 4,032
 logical bits from ``kfs_fft`` (one 576-bit word from each of its seven RAM
@@ -203,10 +217,13 @@ Notes on the figures:
   flops to every unit with macros. ``kfs_ingress`` grew from 4,416.5 to
   4,529.3 µm² and ``kfs_dma`` from 12,029.4 to 12,371.5 µm², partly for the
   longer forwarding history of the histogram and the deeper output queue of
-  the DMA.
+  the DMA. ``kfs_integrator`` fell from 17,607.1 to 7,918.7 µm² and
+  ``kfs_filterbank`` from 13,504.0 to 9,213.1 µm². We have not traced which
+  part of the old wrappers the difference came from.
 - With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
   capacity and count now go to fakeram7_256x32, with half the rows. This moves
-  the FFT's RAM delay lines and the integrator RAM to that shape. The reorder
+  the FFT's RAM delay lines and the integrator RAM (1,152 macros, as before)
+  to that shape. The reorder
   buffer of ``kfs_separate`` keeps fakeregfile_32x46.
 - Macro area dominates every unit with memory. The fakeram figures are
   stand-ins and say nothing about the density of a real memory compiler.

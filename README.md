@@ -117,8 +117,8 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
 - `make synth` fails for `kfs_fft`, because its short delay lines (up to 64
   words of 288 bits) and its twiddle tables are arrays over 4,096 bits that
   the flow refuses. Its SRAM bits in the total come from elaboration.
-  `kfs_pfb`, `kfs_separate`, `kfs_integrator` and `kfs_filterbank` have not
-  been synthesized with the three-cycle RAM wrappers yet.
+  `kfs_pfb` and `kfs_separate` have not been synthesized with the
+  three-cycle RAM wrappers yet.
 - `make timing` misses the 20% margin in three units: `kfs_fft` by 226 ps in
   the 18 x 16 twiddle products, `kfs_dma` by 392 ps in the ring 1 record
   admission and close counters, and `kfs_ctrl` by 1,261 ps from the APB
