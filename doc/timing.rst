@@ -106,13 +106,14 @@ Unit                Cells    Slack   Input   Output  Worst path
 ``kfs_dma``         75,338   -392    561     886     ring 1 ``open_q`` to ``close_drop_count`` and ``credit_q``
 ``kfs_ctrl``        10,083   -1,261  -1,261  -542    ``apb_paddr`` through the register decode to ``u_pps.spectrum_high_q``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
+``kfs_filterbank``  59,716   318     622     911     ``r3_ctx`` to ``u_pack.s1_low``
 ==================  =======  ======  ======  ======  ============================================================
 
-``kfs_pfb``, ``kfs_separate``, ``kfs_stokes``, ``kfs_sk``, ``kfs_integrator``
-and ``kfs_filterbank`` have not been timed with the new RAM wrappers yet. The
-run of ``kfs_separate`` was stopped to give the smaller units the machine.
-Their last figures, from before the wrappers registered their ports, were 654,
-542, 107, 98, 329 and 332 ps, and the wrappers only add registers at the RAM
+``kfs_pfb``, ``kfs_separate``, ``kfs_stokes``, ``kfs_sk`` and
+``kfs_integrator`` have not been timed with the new RAM wrappers yet. The run
+of ``kfs_separate`` was stopped to give the smaller units the machine. Their
+last figures, from before the wrappers registered their ports, were 654, 542,
+107, 98 and 329 ps, and the wrappers only add registers at the RAM
 ports, but these are not results of the current RTL.
 
 ``kfs_dma`` misses the margin by 392 ps. The path runs from the open-record
@@ -154,7 +155,7 @@ the input slack of the receiver add up to at least 521 ps. For
 ``chain_busy`` the two gate levels (about 50 ps) come on top.
 
 With the figures above the check holds for every path into ``kfs_dma``
-(input slack 561 ps) and for the paths into and out of ``kfs_fft`` (678 ps
+(input slack 561 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (678 ps
 and 1,187 ps). It fails for every path that starts or ends in ``kfs_ctrl``,
 whose port slacks are negative, including ``chain_busy``, and for the
 ingress paths, which have 198 ps at each side and would need 323 ps at the

@@ -123,8 +123,8 @@ reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
   the 18 x 16 twiddle products, `kfs_dma` by 392 ps in the ring 1 record
   admission and close counters, and `kfs_ctrl` by 1,261 ps from the APB
   address through the register decode. The FFT's RAM delay lines now meet
-  timing. `kfs_pfb`, `kfs_separate`, `kfs_stokes`, `kfs_sk`, `kfs_integrator`
-  and `kfs_filterbank` have not been timed with the new wrappers yet, so the
+  timing. `kfs_pfb`, `kfs_separate`, `kfs_stokes`, `kfs_sk` and `kfs_integrator`
+  have not been timed with the new wrappers yet, so the
   budget check of paths between units is incomplete.
 - `make pnr` is not built, and no layout has been run.
 - Full-rate throughput without drops is shown at 2^10 in the top-level suite
