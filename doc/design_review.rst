@@ -228,3 +228,66 @@ Later findings
      - minor
      - The STOP write blocks the start pulse in that cycle.
      - Control unit test of a STOP in the edge cycle (``ctrl_unit``).
+   * - Diode transition spectra of a run stopped inside a transition carried
+       into spectrum 0 of the next run and blanked its first SK blocks.
+     - minor
+     - Transitions end with the run.
+     - Ingress unit test of a run stopped inside a transition
+       (``ingress_unit``).
+   * - Two or more aborted records without bursts, followed by responses that
+       return back to back, left an aborted slot at the DMA's publish
+       pointer, so head moved to the wrong record end and every later record
+       of the ring published one record late. Found by an induction
+       counterexample of the formal job.
+     - serious
+     - A publication takes the first issued slot that is not aborted and
+       frees the aborted slots before it.
+     - DMA unit test ``burstless_abort`` (``dma_unit``). Formal job ``dma``
+       (``system``, bounded) and the SVA twins ``a_publish_slot0`` and
+       ``a_publish_slot1`` in every test.
+
+Review of the single-port reorder buffer
+----------------------------------------
+
+The move of the reorder buffer from two-port to single-port banks changed a
+unit's memory organisation, so the changed plan was reviewed by a reviewer
+who had only the requirements and the plan. The reviewer modelled the bank
+function and the read-then-write schedule over four frames with both mapping
+parities at LOG2_POINTS 6 to 17, found no bank conflict and no wrong read, and
+reported the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - The plan issued reads only one cycle after incoming beats, so the last
+       frame before a stop would never be read, and after a reset the first
+       pass would read a buffer written under the other mapping (at 2^10,
+       channels 0 to 7 would get bins 0, 256, 128, 384, 64, 320, 192, 448).
+     - serious
+     - No change to the design. The read pass of a frame starts at its
+       frame_end and runs for one frame whether or not input arrives, both
+       mapping parities toggle only at a frame_end, and a reset clears them
+       with the output valid, so nothing is read before a whole frame has been
+       written. The reorder and separation note states the drain and reset
+       rules.
+     - Top-level cases ``stop_restart``, ``reset_mid_spectrum`` and
+       ``reset_first_cycle``. Reorder and separation unit test with resets in
+       its stimulus (``separate_unit``).
+   * - Channel k pairs with the high-half word read one lane earlier, so a
+       second holding register is needed besides the forward of bin N-1.
+     - minor
+     - No change. The one-word carry of the previous cycle's lane 3 high
+       word was already in the design and is kept. Channel 0 pairs with
+       itself.
+     - Reorder and separation unit test against its model
+       (``separate_unit``).
+   * - The plan counted the wrapper's port registers but not the write
+       registers of the second stage.
+     - minor
+     - The cell area is measured instead of estimated.
+     - ``make synth`` (``kfs_separate`` cell area in the synthesis note).

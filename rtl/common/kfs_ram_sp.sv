@@ -27,7 +27,9 @@ module kfs_ram_sp #(
   logic [WIDTH-1:0] read_word_q;
 
 `ifdef KFS_ASAP7_MACROS
-  if (WIDTH * DEPTH > kfs_macro_pkg::FLOP_ARRAY_MAX) begin : g_macros
+  localparam bit UseMacros = WIDTH * DEPTH > kfs_macro_pkg::FLOP_ARRAY_MAX;
+
+  if (UseMacros) begin : g_macros
 
     // MACRO TILING
     localparam int unsigned Shape = kfs_macro_pkg::best_sp_shape(WIDTH, DEPTH);
@@ -137,10 +139,12 @@ module kfs_ram_sp #(
       end
     end
 
-  end else begin : g_flops
+  end
 `else
-  begin : g_flops
+  localparam bit UseMacros = 1'b0;
 `endif
+
+  if (!UseMacros) begin : g_flops
 
     // FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
