@@ -97,8 +97,7 @@ module kfs_dma_ingest
   logic                                 space_ok;
   logic                                 admit;
   logic [         19:0]                 written_base;
-  logic [         19:0]                 expect_now;
-  logic [         20:0]                 written_next;
+  logic [         19:0]                 written_next;
   logic                                 fifo_ok;
   logic                                 length_ok;
   logic                                 beat_ok;
@@ -116,11 +115,23 @@ module kfs_dma_ingest
 
   assign parity_now = open_q ? parity_q : 1'b0;
   assign written_base = open_q ? written_q : '0;
-  assign expect_now = open_q ? expect_q : payload_expect;
-  assign written_next = {1'b0, written_base} + 21'(beat_count);
+  assign written_next = written_base + 20'(beat_count);
   assign fifo_ok = 32'(fifo_occupancy) + 32'(beat_count) <= FIFO_DEPTH;
-  assign beat_ok = fifo_ok && (written_next <= {1'b0, expect_now});
-  assign end_ok = written_next == {1'b0, expect_now} && header_free;
+
+  // Length checks for both cases, picked by open_q last
+  logic [20:0] written_open;
+  logic        beat_ok_open;
+  logic        beat_ok_new;
+  logic        end_ok_open;
+  logic        end_ok_new;
+
+  assign written_open = {1'b0, written_q} + 21'(beat_count);
+  assign beat_ok_open = written_open <= {1'b0, expect_q};
+  assign beat_ok_new = 21'(beat_count) <= {1'b0, payload_expect};
+  assign end_ok_open = written_open == {1'b0, expect_q};
+  assign end_ok_new = 21'(beat_count) == {1'b0, payload_expect};
+  assign beat_ok = fifo_ok && (open_q ? beat_ok_open : beat_ok_new);
+  assign end_ok = (open_q ? end_ok_open : end_ok_new) && header_free;
 
   // Outcome of this cycle for the open or newly admitted record
   logic abort_open;  // close the open record as aborted
@@ -227,7 +238,7 @@ module kfs_dma_ingest
   assign close_valid      = abort_open || abort_new || close_ok;
   assign close_new        = admit;
   assign close_aborted    = abort_open || abort_new;
-  assign close_words      = abort_new ? '0 : (abort_open ? written_q : written_next[19:0]);
+  assign close_words      = abort_new ? '0 : (abort_open ? written_q : written_next);
   assign close_drop_count = drop_counter_q;
 
   always_comb begin
@@ -261,7 +272,7 @@ module kfs_dma_ingest
         open_q <= 1'b1;
       end
       if (write_beat) begin
-        written_q <= written_next[19:0];
+        written_q <= written_next;
       end else if (admit) begin
         written_q <= '0;
       end
@@ -277,11 +288,11 @@ module kfs_dma_ingest
   logic        tail_delta_valid_q;
   logic [27:0] tail_credit_q;
   logic [27:0] tail_delta_wrap;
-  logic [27:0] release_words;
+  logic [27:0] credit_release;  // tail credit and the aborted record's words
   logic [28:0] reload_diff_q;
 
   assign tail_delta_wrap = tail_delta_q[27:0] + ring_words;
-  assign release_words   = abort_open ? 28'(record_words_q) : '0;
+  assign credit_release  = tail_credit_q + 28'(record_words_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,12 +320,43 @@ module kfs_dma_ingest
       if (reload) begin
         credit_q <= '0;
       end else begin
-        credit_q <= tail_credit_q + release_words;
+        credit_q <= abort_open ? credit_release : tail_credit_q;
       end
     end
   end
 
   // FREE SPACE AND RESERVE
+  // Both sums are formed from registers, and the admission only picks one.
+  logic [27:0] free_keep;
+  logic [27:0] free_take;
+
+  assign free_keep = free_q + credit_q;
+  assign free_take = free_q + credit_q - 28'(length_words_s1);
+
+  // DROP COUNTER
+  // A cycle's outcome adds at most three, so the sums before it and their
+  // upper bits plus one are formed from registers. The outcome then only
+  // adds to the low two bits and picks the upper bits. The upper bits are
+  // picked with AND-OR, because Yosys moves a multiplexer between two adders
+  // ahead of them, which would put the increment back behind close_ok.
+  logic [31:0] discard_add;
+  logic [31:0] drop_keep;
+  logic [29:0] drop_keep_up;
+  logic [29:0] drop_clear_up;
+  logic [31:0] drop_base;
+  logic [29:0] drop_base_up;
+  logic [ 2:0] drop_low;
+  logic [31:0] drop_counter_next;
+
+  assign discard_add       = discard_valid ? discard_drops : 32'd0;
+  assign drop_keep         = drop_counter_q + discard_add;
+  assign drop_keep_up      = drop_keep[31:2] + 30'd1;
+  assign drop_clear_up     = discard_add[31:2] + 30'd1;
+  assign drop_base         = close_ok ? discard_add : drop_keep;
+  assign drop_base_up      = ({30{close_ok}} & drop_clear_up) | ({30{!close_ok}} & drop_keep_up);
+  assign drop_low          = {1'b0, drop_base[1:0]} + 3'(drop_count_inc);
+  assign drop_counter_next = {drop_low[2] ? drop_base_up : drop_base[31:2], drop_low[1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserve_q      <= '0;
@@ -337,17 +379,16 @@ module kfs_dma_ingest
       end else begin
         if (admit && !abort_new) begin
           reserve_q <= reserve_end;
-          free_q    <= free_q + credit_q - 28'(length_words_s1);
+          free_q    <= free_take;
         end else begin
-          free_q <= free_q + credit_q;
+          free_q <= free_keep;
         end
         if (abort_open) begin
           reserve_q <= record_start_q;
         end
       end
 
-      drop_counter_q <= (close_ok ? 32'd0 : drop_counter_q) + 32'(drop_count_inc)
-                      + (discard_valid ? discard_drops : 32'd0);
+      drop_counter_q <= drop_counter_next;
     end
   end
 
