@@ -103,7 +103,7 @@ Unit                Cells    Slack   Input   Output  Worst path
 ==================  =======  ======  ======  ======  ============================================================
 ``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the first product register of ``kfs_fft_cmul``
-``kfs_dma``         75,338   -392    561     886     ring 1 ``open_q`` to ``close_drop_count`` and ``credit_q``
+``kfs_dma``         76,500   3       529     893     ring 1 ``written_q`` to the drop counter ``close_drop_count``
 ``kfs_ctrl``        10,083   -1,261  -1,261  -542    ``apb_paddr`` through the register decode to ``u_pps.spectrum_high_q``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
 ``kfs_filterbank``  59,716   318     622     911     ``r3_ctx`` to ``u_pack.s1_low``
@@ -116,11 +116,13 @@ last figures, from before the wrappers registered their ports, were 654, 542,
 107, 98 and 329 ps, and the wrappers only add registers at the RAM
 ports, but these are not results of the current RTL.
 
-``kfs_dma`` misses the margin by 392 ps. The path runs from the open-record
-flag of the ring 1 ingest through the admission decision into the 28-bit
-credit sum and the 32-bit drop count of the record close, about 45 gates in
-one cycle. The DMA was not timed before, and the RAM change does not touch
-this logic. We have not pipelined it yet.
+``kfs_dma`` meets the margin by 3 ps. The worst path runs from the
+written-word count of the ring 1 ingest (``written_q``) through the length
+check into the upper bits of the drop counter (``close_drop_count``). The
+ingest now forms the wide drop counter, credit and free-space sums from
+registers, and the late admission outcome only picks among them, so the
+behaviour is unchanged. The margin is thin, and the next endpoints, all in
+the drop counters, are 25 to 180 ps clear.
 
 ``kfs_ctrl`` misses the margin by 1,261 ps at its inputs and 542 ps at its
 outputs. The worst path runs from ``apb_paddr`` through the register decode
@@ -155,7 +157,7 @@ the input slack of the receiver add up to at least 521 ps. For
 ``chain_busy`` the two gate levels (about 50 ps) come on top.
 
 With the figures above the check holds for every path into ``kfs_dma``
-(input slack 561 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (678 ps
+(input slack 529 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (678 ps
 and 1,187 ps). It fails for every path that starts or ends in ``kfs_ctrl``,
 whose port slacks are negative, including ``chain_busy``, and for the
 ingress paths, which have 198 ps at each side and would need 323 ps at the
