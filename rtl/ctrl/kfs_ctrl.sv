@@ -172,7 +172,6 @@ module kfs_ctrl
   // APB ACCESS
   logic alive_q;  // low through reset, so PREADY stays low until the internal reset releases
   logic access;
-  logic strobe_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,8 +181,7 @@ module kfs_ctrl
     end
   end
 
-  assign access       = apb_psel & apb_penable;
-  assign strobe_error = apb_pwrite & (apb_pstrb != 4'hF);
+  assign access = apb_psel & apb_penable;
 
   // REGISTER STATE
   kfs_cfg_t                                                  shadow_q;
@@ -222,6 +220,7 @@ module kfs_ctrl
   logic          [    PPS_COUNT_W-1:0]       latch_pps_count;
   logic                                      latch_valid;
   logic                                      pps_period_write;
+  logic          [    PPS_COUNT_W-1:0]       read_pps_count;
 
   logic          [  STAT_COUNTERS-1:0][ 4:0] stat_increment;
   logic          [  STAT_COUNTERS-1:0][31:0] stat_count;
@@ -234,30 +233,141 @@ module kfs_ctrl
   kfs_table_id_e                             table_id;
   logic          [                1:0]       table_window;
 
-  // DECODE
-  logic          [     APB_ADDR_W-1:0]       address;
-  logic                                      ring_hit;
-  logic                                      ring_select;
-  logic          [                3:0]       ring_offset;
-  logic                                      stat_hit;
-  logic          [                3:0]       stat_select;
-  logic                                      table_hit;
-  logic                                      table_data;
-  logic                                      mapped;
-  logic                                      read_only;
-  logic                                      shadow_hit;
-  logic                                      geometry_hit;
-  logic          [               31:0]       read_data;
+  // SETUP DECODE
+  // The address is classified in the setup phase and held through the access
+  // phase, because a decode behind the port in the access cycle misses 384 MHz.
+  // APB4 keeps PADDR, PWRITE, PWDATA and PSTRB stable from setup to completion.
+  // The decode also loads in access cycles before the release, because a
+  // setup phase during reset is otherwise lost.
+  typedef struct packed {
+    logic       mapped;
+    logic       read_only;
+    logic       shadow_hit;
+    logic       geometry_hit;
+    logic       ring_hit;
+    logic       stat_hit;
+    logic       table_hit;
+    logic       table_path;
+    logic       strobe_error;
+    logic       write;
+    logic       control_hit;
+    logic       irq_status_hit;
+    logic       fft_overflow_hit;
+    logic       pps_period_hit;
+    logic [3:0] command;
+    logic       command_several;
+  } kfs_ctrl_decode_t;
 
-  assign address = apb_paddr;
-  assign ring_hit = (address[15:7] == ADDR_RING_BASE[15:7]) && (address[5] == 1'b0);
-  assign ring_select = address[6];
-  assign ring_offset = {1'b0, address[4:2]};
-  assign stat_hit = (address[15:6] == ADDR_STAT_BASE[15:6]) && (address[5:2] < STAT_COUNTERS[3:0]);
-  assign stat_select = address[5:2];
-  assign table_hit = (address[15:5] == ADDR_TABLE_BASE[15:5]) && (address[4:3] != 2'd3);
-  assign table_window = address[4:3];
-  assign table_data = address[2];
+  logic             [APB_ADDR_W-1:0] setup_address;
+  logic                              setup_load;
+  logic                              setup_ring_hit;
+  logic             [           3:0] setup_ring_offset;
+  logic                              setup_stat_hit;
+  logic                              setup_table_hit;
+  logic                              setup_strobe_error;
+  logic                              mapped;
+  logic                              read_only;
+  logic                              shadow_hit;
+  logic                              geometry_hit;
+  kfs_ctrl_decode_t                  decode_d;
+  kfs_ctrl_decode_t                  decode_q;
+  logic             [APB_ADDR_W-1:0] address_q;
+
+  assign setup_address = apb_paddr;
+  assign setup_load = apb_psel & (~apb_penable | ~alive_q);
+  assign setup_ring_hit = (setup_address[15:7] == ADDR_RING_BASE[15:7]) && (setup_address[5] == 1'b0);
+  assign setup_ring_offset = {1'b0, setup_address[4:2]};
+  assign setup_stat_hit = (setup_address[15:6] == ADDR_STAT_BASE[15:6])
+                        && (setup_address[5:2] < STAT_COUNTERS[3:0]);
+  assign setup_table_hit = (setup_address[15:5] == ADDR_TABLE_BASE[15:5]) && (setup_address[4:3] != 2'd3);
+  assign setup_strobe_error = apb_pwrite & (apb_pstrb != 4'hF);
+
+  always_comb begin
+    mapped       = 1'b1;
+    read_only    = 1'b0;
+    shadow_hit   = 1'b0;
+    geometry_hit = 1'b0;
+
+    if (setup_address[1:0] != 2'b00) begin
+      mapped = 1'b0;
+    end else if (setup_ring_hit) begin
+      unique case (setup_ring_offset)
+        RING_BASE_LO, RING_BASE_HI, RING_SIZE: geometry_hit = 1'b1;
+        RING_HEAD: read_only = 1'b1;
+        default: ;
+      endcase
+    end else if (setup_stat_hit) begin
+      read_only = 1'b1;
+    end else if (!setup_table_hit) begin
+      unique case (setup_address)
+        ADDR_ID, ADDR_BUILD, ADDR_STATUS, ADDR_CONFIG_COUNT: read_only = 1'b1;
+        ADDR_CONTROL, ADDR_COMMIT_LO, ADDR_COMMIT_HI, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_FFT_OVERFLOW:
+        ;
+
+        ADDR_FFT_SHIFT, ADDR_STOKES_SHIFT, ADDR_SK_M, ADDR_SK_S2_SHIFT, ADDR_SK_T_LO, ADDR_SK_T_HI,
+        ADDR_INTEG_LENGTH, ADDR_FB_CONTROL, ADDR_FB_TIME_SUM, ADDR_DIODE_CONTROL, ADDR_DIODE_PERIOD,
+        ADDR_DIODE_ON, ADDR_SOURCE_CONTROL, ADDR_SOURCE_TONE_STEP:
+        shadow_hit = 1'b1;
+
+        ADDR_INGRESS_CONTROL, ADDR_HISTOGRAM_CYCLES, ADDR_HISTOGRAM_CONTROL: ;
+
+        ADDR_PPS_PERIOD, ADDR_PPS_TOLERANCE: ;
+        ADDR_PPS_LATCH_SPECTRUM_LO, ADDR_PPS_LATCH_SPECTRUM_HI, ADDR_PPS_LATCH_OFFSET:
+        read_only = 1'b1;
+        ADDR_PPS_LATCH_COUNT: begin
+          read_only = 1'b1;
+        end
+        ADDR_PPS_COUNT: begin
+          read_only = 1'b1;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    decode_d.mapped = mapped;
+    decode_d.read_only = read_only;
+    decode_d.shadow_hit = shadow_hit;
+    decode_d.geometry_hit = geometry_hit;
+    decode_d.ring_hit = setup_ring_hit;
+    decode_d.stat_hit = setup_stat_hit;
+    decode_d.table_hit = setup_table_hit;
+    decode_d.table_path       = setup_table_hit & setup_address[2] & ~setup_strobe_error
+                              & (setup_address[1:0] == 2'b00);
+    decode_d.strobe_error = setup_strobe_error;
+    decode_d.write = apb_pwrite;
+    decode_d.control_hit = (setup_address == ADDR_CONTROL);
+    decode_d.irq_status_hit = (setup_address == ADDR_IRQ_STATUS);
+    decode_d.fft_overflow_hit = (setup_address == ADDR_FFT_OVERFLOW);
+    decode_d.pps_period_hit = (setup_address == ADDR_PPS_PERIOD);
+    decode_d.command = apb_pwdata[3:0];
+    decode_d.command_several = (apb_pwdata[3:0] & (apb_pwdata[3:0] - 4'd1)) != 4'd0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_q  <= '0;
+      address_q <= '0;
+    end else if (setup_load) begin
+      decode_q  <= decode_d;
+      address_q <= setup_address;
+    end
+  end
+
+  // ACCESS FIELDS
+  logic       ring_select;
+  logic [3:0] ring_offset;
+  logic [3:0] stat_select;
+  logic       table_data;
+  logic       table_path;
+
+  assign ring_select  = address_q[6];
+  assign ring_offset  = {1'b0, address_q[4:2]};
+  assign stat_select  = address_q[5:2];
+  assign table_window = address_q[4:3];
+  assign table_data   = address_q[2];
+  assign table_path   = decode_q.table_path;
 
   always_comb begin
     unique case (table_window)
@@ -267,7 +377,9 @@ module kfs_ctrl
     endcase
   end
 
+  // READ DATA
   logic [31:0] status_word;
+  logic [31:0] read_data;
 
   assign status_word = {
     22'd0,
@@ -284,138 +396,69 @@ module kfs_ctrl
   };
 
   always_comb begin
-    mapped       = 1'b1;
-    read_only    = 1'b0;
-    shadow_hit   = 1'b0;
-    geometry_hit = 1'b0;
-    read_data    = '0;
+    read_data = '0;
 
-    if (address[1:0] != 2'b00) begin
-      mapped = 1'b0;
-    end else if (ring_hit) begin
+    if (address_q[1:0] != 2'b00) begin
+      read_data = '0;
+    end else if (decode_q.ring_hit) begin
       unique case (ring_offset)
-        RING_CONTROL: read_data = {31'd0, ring_q[ring_select].enable};
-        RING_BASE_LO: begin
-          read_data    = {ring_q[ring_select].base[31:12], 12'd0};
-          geometry_hit = 1'b1;
-        end
-        RING_BASE_HI: begin
-          read_data    = ring_q[ring_select].base[63:32];
-          geometry_hit = 1'b1;
-        end
-        RING_SIZE: begin
-          read_data    = {ring_q[ring_select].size, 12'd0};
-          geometry_hit = 1'b1;
-        end
-        RING_TAIL: read_data = ring_q[ring_select].tail;
-        RING_HEAD: begin
-          read_data = dma_ctrl_head[ring_select];
-          read_only = 1'b1;
-        end
+        RING_CONTROL:   read_data = {31'd0, ring_q[ring_select].enable};
+        RING_BASE_LO:   read_data = {ring_q[ring_select].base[31:12], 12'd0};
+        RING_BASE_HI:   read_data = ring_q[ring_select].base[63:32];
+        RING_SIZE:      read_data = {ring_q[ring_select].size, 12'd0};
+        RING_TAIL:      read_data = ring_q[ring_select].tail;
+        RING_HEAD:      read_data = dma_ctrl_head[ring_select];
         RING_IRQ_COUNT: read_data = {16'd0, ring_q[ring_select].irq_count};
-        default: read_data = ring_q[ring_select].irq_timeout;
+        default:        read_data = ring_q[ring_select].irq_timeout;
       endcase
-    end else if (stat_hit) begin
+    end else if (decode_q.stat_hit) begin
       read_data = stat_count[stat_select];
-      read_only = 1'b1;
-    end else if (table_hit) begin
+    end else if (decode_q.table_hit) begin
       read_data = {{(32 - TABLE_INDEX_W) {1'b0}}, table_index_q[table_id]};
     end else begin
-      unique case (address)
-        ADDR_ID: begin
-          read_data = ID_VALUE;
-          read_only = 1'b1;
-        end
-        ADDR_BUILD: begin
-          read_data = LOG2_POINTS;
-          read_only = 1'b1;
-        end
-        ADDR_CONTROL: read_data = '0;
-        ADDR_STATUS: begin
-          read_data = status_word;
-          read_only = 1'b1;
-        end
-        ADDR_COMMIT_LO: read_data = commit_low_q;
-        ADDR_COMMIT_HI: read_data = {16'd0, commit_high_q};
-        ADDR_CONFIG_COUNT: begin
-          read_data = {filterbank_ctrl_config_count, ingress_ctrl_config_count};
-          read_only = 1'b1;
-        end
-        ADDR_IRQ_STATUS: read_data = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
-        ADDR_IRQ_ENABLE: read_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
+      unique case (address_q)
+        ADDR_ID:           read_data = ID_VALUE;
+        ADDR_BUILD:        read_data = LOG2_POINTS;
+        ADDR_CONTROL:      read_data = '0;
+        ADDR_STATUS:       read_data = status_word;
+        ADDR_COMMIT_LO:    read_data = commit_low_q;
+        ADDR_COMMIT_HI:    read_data = {16'd0, commit_high_q};
+        ADDR_CONFIG_COUNT: read_data = {filterbank_ctrl_config_count, ingress_ctrl_config_count};
+        ADDR_IRQ_STATUS:   read_data = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
+        ADDR_IRQ_ENABLE:   read_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
         ADDR_FFT_OVERFLOW: read_data = {15'd0, fft_overflow_q};
 
-        ADDR_FFT_SHIFT: begin
-          read_data  = {15'd0, shadow_q.fft_shift};
-          shadow_hit = 1'b1;
-        end
-        ADDR_STOKES_SHIFT: begin
-          read_data  = {27'd0, shadow_q.stokes_shift};
-          shadow_hit = 1'b1;
-        end
-        ADDR_SK_M: begin
-          read_data  = {23'd0, shadow_q.sk_m};
-          shadow_hit = 1'b1;
-        end
-        ADDR_SK_S2_SHIFT: begin
-          read_data  = {27'd0, shadow_q.sk_s2_shift};
-          shadow_hit = 1'b1;
-        end
-        ADDR_SK_T_LO: begin
-          read_data  = {16'd0, shadow_q.sk_t_lo};
-          shadow_hit = 1'b1;
-        end
-        ADDR_SK_T_HI: begin
-          read_data  = {16'd0, shadow_q.sk_t_hi};
-          shadow_hit = 1'b1;
-        end
-        ADDR_INTEG_LENGTH: begin
-          read_data  = {15'd0, shadow_q.integ_length};
-          shadow_hit = 1'b1;
-        end
-        ADDR_FB_CONTROL: begin
-          read_data = {
-            11'd0,
-            shadow_q.fb_shift,
-            6'd0,
-            shadow_q.fb_bits,
-            1'b0,
-            shadow_q.fb_channel_log2,
-            3'd0,
-            shadow_q.fb_enable
-          };
-          shadow_hit = 1'b1;
-        end
-        ADDR_FB_TIME_SUM: begin
-          read_data  = {23'd0, shadow_q.fb_time_sum};
-          shadow_hit = 1'b1;
-        end
-        ADDR_DIODE_CONTROL: begin
-          read_data  = {16'd0, shadow_q.diode_settle, 7'd0, shadow_q.diode_enable};
-          shadow_hit = 1'b1;
-        end
-        ADDR_DIODE_PERIOD: begin
-          read_data  = {16'd0, shadow_q.diode_period};
-          shadow_hit = 1'b1;
-        end
-        ADDR_DIODE_ON: begin
-          read_data  = {16'd0, shadow_q.diode_on};
-          shadow_hit = 1'b1;
-        end
-        ADDR_SOURCE_CONTROL: begin
-          read_data = {
-            8'd0,
-            shadow_q.source_noise_amplitude,
-            shadow_q.source_tone_amplitude,
-            7'd0,
-            shadow_q.source_enable
-          };
-          shadow_hit = 1'b1;
-        end
-        ADDR_SOURCE_TONE_STEP: begin
-          read_data  = shadow_q.source_tone_step;
-          shadow_hit = 1'b1;
-        end
+        ADDR_FFT_SHIFT: read_data = {15'd0, shadow_q.fft_shift};
+        ADDR_STOKES_SHIFT: read_data = {27'd0, shadow_q.stokes_shift};
+        ADDR_SK_M: read_data = {23'd0, shadow_q.sk_m};
+        ADDR_SK_S2_SHIFT: read_data = {27'd0, shadow_q.sk_s2_shift};
+        ADDR_SK_T_LO: read_data = {16'd0, shadow_q.sk_t_lo};
+        ADDR_SK_T_HI: read_data = {16'd0, shadow_q.sk_t_hi};
+        ADDR_INTEG_LENGTH: read_data = {15'd0, shadow_q.integ_length};
+        ADDR_FB_CONTROL:
+        read_data = {
+          11'd0,
+          shadow_q.fb_shift,
+          6'd0,
+          shadow_q.fb_bits,
+          1'b0,
+          shadow_q.fb_channel_log2,
+          3'd0,
+          shadow_q.fb_enable
+        };
+        ADDR_FB_TIME_SUM: read_data = {23'd0, shadow_q.fb_time_sum};
+        ADDR_DIODE_CONTROL: read_data = {16'd0, shadow_q.diode_settle, 7'd0, shadow_q.diode_enable};
+        ADDR_DIODE_PERIOD: read_data = {16'd0, shadow_q.diode_period};
+        ADDR_DIODE_ON: read_data = {16'd0, shadow_q.diode_on};
+        ADDR_SOURCE_CONTROL:
+        read_data = {
+          8'd0,
+          shadow_q.source_noise_amplitude,
+          shadow_q.source_tone_amplitude,
+          7'd0,
+          shadow_q.source_enable
+        };
+        ADDR_SOURCE_TONE_STEP: read_data = shadow_q.source_tone_step;
 
         ADDR_INGRESS_CONTROL:
         read_data = {16'd0, live_q.overrange_level, 7'd0, live_q.align_check_enable};
@@ -424,43 +467,27 @@ module kfs_ctrl
 
         ADDR_PPS_PERIOD: read_data = pps_period_q;
         ADDR_PPS_TOLERANCE: read_data = {16'd0, pps_tolerance_q};
-        ADDR_PPS_LATCH_SPECTRUM_LO: begin
-          read_data = latch_spectrum[31:0];
-          read_only = 1'b1;
-        end
-        ADDR_PPS_LATCH_SPECTRUM_HI: begin
-          read_data = {latch_valid, 15'd0, latch_spectrum[SPECTRUM_W-1:32]};
-          read_only = 1'b1;
-        end
-        ADDR_PPS_LATCH_OFFSET: begin
-          read_data = latch_offset;
-          read_only = 1'b1;
-        end
-        ADDR_PPS_LATCH_COUNT: begin
-          read_data = latch_pps_count;
-          read_only = 1'b1;
-        end
-        ADDR_PPS_COUNT: begin
-          read_data = ctrl_ingress_pps_count;
-          read_only = 1'b1;
-        end
-        default: mapped = 1'b0;
+        ADDR_PPS_LATCH_SPECTRUM_LO: read_data = latch_spectrum[31:0];
+        ADDR_PPS_LATCH_SPECTRUM_HI:
+        read_data = {latch_valid, 15'd0, latch_spectrum[SPECTRUM_W-1:32]};
+        ADDR_PPS_LATCH_OFFSET: read_data = latch_offset;
+        ADDR_PPS_LATCH_COUNT: read_data = latch_pps_count;
+        ADDR_PPS_COUNT: read_data = read_pps_count;
+        default: ;
       endcase
     end
   end
 
   // COMMAND CHECKS
   logic [3:0] command;
-  logic       command_several;
   logic       control_error;
   logic       run_busy;
 
-  assign run_busy        = run_active | start_pending | pps_start_armed;
-  assign command         = apb_pwdata[3:0];
-  assign command_several = (command & (command - 4'd1)) != 4'd0;
+  assign run_busy = run_active | start_pending | pps_start_armed;
+  assign command  = decode_q.command;
 
   always_comb begin
-    control_error = command_several;
+    control_error = decode_q.command_several;
     if (command[COMMAND_START] && run_busy) begin
       control_error = 1'b1;
     end
@@ -473,25 +500,22 @@ module kfs_ctrl
   end
 
   // RESPONSE
-  logic table_path;
   logic access_error;
   logic write_enable;
 
-  assign table_path = table_hit & table_data & ~strobe_error & (address[1:0] == 2'b00);
-
   always_comb begin
-    access_error = ~mapped;
-    if (apb_pwrite) begin
-      if (strobe_error || read_only) begin
+    access_error = ~decode_q.mapped;
+    if (decode_q.write) begin
+      if (decode_q.strobe_error || decode_q.read_only) begin
         access_error = 1'b1;
       end
-      if (shadow_hit && commit_pending) begin
+      if (decode_q.shadow_hit && commit_pending) begin
         access_error = 1'b1;
       end
-      if (geometry_hit && ring_q[ring_select].enable) begin
+      if (decode_q.geometry_hit && ring_q[ring_select].enable) begin
         access_error = 1'b1;
       end
-      if ((address == ADDR_CONTROL) && control_error) begin
+      if (decode_q.control_hit && control_error) begin
         access_error = 1'b1;
       end
     end
@@ -503,7 +527,7 @@ module kfs_ctrl
   assign apb_pready = alive_q & (~table_path | table_done);
   assign apb_prdata = table_path ? table_rdata : read_data;
   assign apb_pslverr = access & apb_pready & access_error;
-  assign write_enable = access & alive_q & apb_pwrite & ~table_path & ~access_error;
+  assign write_enable = access & alive_q & decode_q.write & ~table_path & ~access_error;
 
   assign table_request = access & alive_q & table_path;
 
@@ -518,7 +542,7 @@ module kfs_ctrl
   logic stop_write;
   logic arm_write;
 
-  assign control_write   = write_enable & (address == ADDR_CONTROL);
+  assign control_write   = write_enable & decode_q.control_hit;
   assign start_write     = control_write & command[COMMAND_START];
   assign start_pps_write = control_write & command[COMMAND_START_PPS];
   assign stop_write      = control_write & command[COMMAND_STOP];
@@ -529,7 +553,7 @@ module kfs_ctrl
   always_comb begin
     shadow_d = shadow_q;
     if (write_enable) begin
-      unique case (address)
+      unique case (address_q)
         ADDR_FFT_SHIFT:        shadow_d.fft_shift = apb_pwdata[FFT_STAGES_MAX-1:0];
         ADDR_STOKES_SHIFT:     shadow_d.stokes_shift = apb_pwdata[4:0];
         ADDR_SK_M:             shadow_d.sk_m = apb_pwdata[8:0];
@@ -586,7 +610,7 @@ module kfs_ctrl
     end else begin
       live_q.histogram_start <= 1'b0;
       if (write_enable) begin
-        unique case (address)
+        unique case (address_q)
           ADDR_COMMIT_LO: commit_low_q <= apb_pwdata;
           ADDR_COMMIT_HI: commit_high_q <= apb_pwdata[SPECTRUM_W-33:0];
           ADDR_IRQ_ENABLE: irq_enable_q <= apb_pwdata[IRQ_W-1:0];
@@ -604,13 +628,13 @@ module kfs_ctrl
     end
   end
 
-  assign pps_period_write = write_enable & (address == ADDR_PPS_PERIOD);
+  assign pps_period_write = write_enable & decode_q.pps_period_hit;
 
   // RING REGISTERS
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     logic ring_write;
 
-    assign ring_write = write_enable & ring_hit & (ring_select == r[0]);
+    assign ring_write = write_enable & decode_q.ring_hit & (ring_select == r[0]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -636,7 +660,7 @@ module kfs_ctrl
       table_index_q <= '0;
     end else begin
       for (int w = 0; w < 3; w++) begin
-        if (write_enable && table_hit && !table_data && (table_window == w[1:0])) begin
+        if (write_enable && decode_q.table_hit && !table_data && (table_window == w[1:0])) begin
           table_index_q[w] <= apb_pwdata[TABLE_INDEX_W-1:0];
         end else if (access && table_path && table_done && !table_error && (table_window == w[1:0])) begin
           table_index_q[w] <= table_index_q[w] + 1'b1;
@@ -651,7 +675,7 @@ module kfs_ctrl
       .clk           (clk),
       .rst_n         (rst_n),
       .request       (table_request),
-      .write         (apb_pwrite),
+      .write         (decode_q.write),
       .table_id      (table_id),
       .index         (table_index_q[table_window]),
       .wdata         (apb_pwdata),
@@ -719,6 +743,7 @@ module kfs_ctrl
       .locked            (pps_locked),
       .time_pps_count    (ctrl_ingress_pps_count),
       .time_sample_offset(ctrl_ingress_sample_offset),
+      .read_pps_count    (read_pps_count),
       .latch_spectrum    (latch_spectrum),
       .latch_offset      (latch_offset),
       .latch_pps_count   (latch_pps_count),
@@ -775,8 +800,8 @@ module kfs_ctrl
     irq_event[IRQ_FFT_OVERFLOW]   = |fft_ctrl_overflow;
   end
 
-  assign irq_clear = (write_enable && (address == ADDR_IRQ_STATUS)) ? apb_pwdata[IRQ_W-1:0] : '0;
-  assign overflow_clear = (write_enable && (address == ADDR_FFT_OVERFLOW)) ? apb_pwdata[FFT_STAGES_MAX-1:0] : '0;
+  assign irq_clear = (write_enable && decode_q.irq_status_hit) ? apb_pwdata[IRQ_W-1:0] : '0;
+  assign overflow_clear = (write_enable && decode_q.fft_overflow_hit) ? apb_pwdata[FFT_STAGES_MAX-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

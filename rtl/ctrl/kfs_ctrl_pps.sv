@@ -26,6 +26,7 @@ module kfs_ctrl_pps
     // Time of the current pin beat
     output logic [    PPS_COUNT_W-1:0] time_pps_count,
     output logic [SAMPLE_OFFSET_W-1:0] time_sample_offset,
+    output logic [    PPS_COUNT_W-1:0] read_pps_count,      // time_pps_count for PRDATA
 
     // Latched at each accepted edge
     output logic [     SPECTRUM_W-1:0] latch_spectrum,
@@ -173,6 +174,13 @@ module kfs_ctrl_pps
   assign time_pps_count     = accept ? pps_count_q + 1'b1 : pps_count_q;
   assign time_sample_offset = accept ? '0 : {time_phase_q[SAMPLE_OFFSET_W-4:0], 3'b000};
 
+  // A register read never meets a period write, so the read copy leaves the
+  // write out of the accept term and keeps the APB strobe off the PRDATA path.
+  logic accept_read;
+
+  assign accept_read    = enabled & edge_seen & in_window & (locked_q | (have_reference_q & good_once_q));
+  assign read_pps_count = accept_read ? pps_count_q + 1'b1 : pps_count_q;
+
   // RUN POSITION
   logic [FRAME_CYCLE_W-1:0] frame_cycle_q;
   logic [             31:0] spectrum_low_q;
@@ -185,18 +193,24 @@ module kfs_ctrl_pps
   assign position_cycle = start ? '0 : frame_cycle_q;
   assign position_low   = start ? '0 : spectrum_low_q;
   assign position_high  = start ? '0 : spectrum_high_q;
-  assign frame_last     = &position_cycle;
+  assign frame_last     = &frame_cycle_q;
 
-  // The 48-bit spectrum count is split so no carry chain exceeds 32 bits
+  // The 48-bit spectrum count is split so no carry chain exceeds 32 bits.
+  // Start selects after the increments, because it arrives late from the APB
+  // write, and a start cycle is never the last of a frame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_cycle_q   <= '0;
       spectrum_low_q  <= '0;
       spectrum_high_q <= '0;
+    end else if (start) begin
+      frame_cycle_q   <= FRAME_CYCLE_W'(1);
+      spectrum_low_q  <= '0;
+      spectrum_high_q <= '0;
     end else begin
-      frame_cycle_q   <= position_cycle + 1'b1;
-      spectrum_low_q  <= frame_last ? position_low + 32'd1 : position_low;
-      spectrum_high_q <= (frame_last && (&position_low)) ? position_high + 1'b1 : position_high;
+      frame_cycle_q <= frame_cycle_q + 1'b1;
+      spectrum_low_q <= frame_last ? spectrum_low_q + 32'd1 : spectrum_low_q;
+      spectrum_high_q <= (frame_last && (&spectrum_low_q)) ? spectrum_high_q + 1'b1 : spectrum_high_q;
     end
   end
 

@@ -11,12 +11,22 @@ module kfs_ctrl_stats #(
     output logic [COUNTERS-1:0][           31:0] count
 );
 
+  localparam int unsigned LOW_W = 8;
+
   // COUNTERS
   // A clear keeps the increment of its own cycle, so no event is lost.
+  // The sum is split in carry-select form, so a late event only meets the
+  // low byte adder and a select, and the high increment starts at the flops.
   for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
-    logic [32:0] sum;
+    logic [   LOW_W:0] low_sum;
+    logic [31-LOW_W:0] high_next;
+    logic [      32:0] sum;
 
-    assign sum = {1'b0, count[i]} + {{(33 - INCREMENT_W) {1'b0}}, increment[i]};
+    assign low_sum = {1'b0, count[i][LOW_W-1:0]} + {{(LOW_W + 1 - INCREMENT_W) {1'b0}}, increment[i]};
+    assign high_next = count[i][31:LOW_W] + 1'b1;
+    assign sum[LOW_W-1:0] = low_sum[LOW_W-1:0];
+    assign sum[31:LOW_W] = low_sum[LOW_W] ? high_next : count[i][31:LOW_W];
+    assign sum[32] = low_sum[LOW_W] & (&count[i][31:LOW_W]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
