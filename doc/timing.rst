@@ -104,7 +104,7 @@ Unit                Cells    Slack   Input   Output  Worst path
 ``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the first product register of ``kfs_fft_cmul``
 ``kfs_dma``         75,338   -392    561     886     ring 1 ``open_q`` to ``close_drop_count`` and ``credit_q``
-``kfs_ctrl``        10,083   -1,261  -1,261  -542    ``apb_paddr`` through the register decode to ``u_pps.spectrum_high_q``
+``kfs_ctrl``        10,689   49      159     49      ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
 ``kfs_filterbank``  59,716   318     622     911     ``r3_ctx`` to ``u_pack.s1_low``
 ==================  =======  ======  ======  ======  ============================================================
@@ -122,10 +122,9 @@ credit sum and the 32-bit drop count of the record close, about 45 gates in
 one cycle. The DMA was not timed before, and the RAM change does not touch
 this logic. We have not pipelined it yet.
 
-``kfs_ctrl`` misses the margin by 1,261 ps at its inputs and 542 ps at its
-outputs. The worst path runs from ``apb_paddr`` through the register decode
-and a chain of wide ORs into the PPS spectrum register (``spectrum_high_q``).
-The control unit was not timed before either, and its RTL is not changed here.
+``kfs_ctrl`` decodes the APB address in the setup phase and serves the
+access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
+the same cycles as before.
 
 ``kfs_fft`` misses the margin by 226 ps in the 18 x 16 products of
 ``kfs_fft_cmul``, from the registered twiddle copy to the first product
