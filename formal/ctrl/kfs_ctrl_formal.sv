@@ -156,6 +156,7 @@ module kfs_ctrl_formal
   always_comb begin
     if (apb_penable) begin
       assume (apb_psel);
+      assume (!first_cycle && (setup_q || waiting_q));
     end
     if (!first_cycle && (setup_q || waiting_q)) begin
       assume (access);
