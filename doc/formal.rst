@@ -11,20 +11,6 @@ task that is undecided or runs past its time limit is a failure.
 Jobs
 ----
 
-Job and task        Engine     Kind             Depth       Result
-==================  =========  ===============  ==========  ==================
-ctrl ``prove``      abc pdr    unbounded proof  none        PASS
-ctrl ``cover``      smtbmc     reachability     72 cycles   PASS, 8 of 8
-                    (yices)                                 reached
-dma ``bmc``         abc bmc3   bounded          28 cycles   PASS
-dma ``narrow``      abc bmc3   bounded          44 cycles   PASS
-dma ``reach``       abc bmc3   expected fail    44 cycles   FAIL, as expected
-==================  =========  ===============  ==========  ==================
-
-The control job takes two to three minutes. The whole run took 14 minutes on
-the shared machine, almost all of it in the DMA's ``narrow`` task. The DMA
-note gives that job's environment and properties.
-=======
 ==================  =========  ======================  ==========  ==================
 Job and task        Engine     Kind                    Depth       Result
 ==================  =========  ======================  ==========  ==================
@@ -38,9 +24,10 @@ dma ``write_cover`` smtbmc     reachability            24 cycles   PASS, 3 of 3
 dma ``system``      abc bmc3   bounded                 28 cycles   PASS
 ==================  =========  ======================  ==========  ==================
 
-The control job takes two to three minutes, most of it in the prove of the
-table bound. The DMA jobs took 90 seconds on the shared machine, most of it in
-the ``system`` task.
+The whole run (``make formal``) took 2 minutes 13 seconds on the shared
+machine. The control job took one minute, most of it in the prove of the
+table bound. The DMA job took 70 seconds with its tasks running side by side,
+the ``system`` task taking all of it and the ``write`` induction 53 seconds.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -264,7 +251,9 @@ Induction needs the reachable states pinned down. The ``write`` task proves,
 besides the properties, that the response queue holds exactly the accepted
 bursts, that the bursts whose WLAST has not been sent are exactly those in
 the write queue, the active burst, the read pipeline and the output queue,
-and that the output queue and read pipeline never hold more than four beats.
+and that the output queue (eight words) and the read pipeline (one stage per
+cycle of RAM read latency, so three) never hold more than eight beats
+together.
 An error response leaves the master draining until nothing is outstanding,
 and the flush comes only then.
 

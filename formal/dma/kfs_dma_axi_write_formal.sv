@@ -186,25 +186,32 @@ module kfs_dma_axi_write_formal
   end
 
   // WRITE ENGINE VIEW
-  // Bursts accepted on AW whose WLAST has not been sent yet.
-  logic [6:0] lasts_waiting;
-  logic [5:0] queued;
-  logic [2:0] inflight;
-  logic [5:0] responses_due;
+  // Bursts accepted on AW whose WLAST has not been sent yet. The read pipeline
+  // is RAM_READ_LATENCY stages long, and OUT_DEPTH is the write master's own
+  // output queue depth.
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_COUNT_W = OUT_PTR_W + 1;
+
+  logic [            6:0] lasts_waiting;
+  logic [            5:0] queued;
+  logic [OUT_COUNT_W-1:0] inflight;
+  logic [            5:0] responses_due;
 
   always_comb begin
     queued = u_axi_write.write_wr_ptr_q - u_axi_write.write_rd_ptr_q;
     responses_due = u_axi_write.response_wr_ptr_q - u_axi_write.response_rd_ptr_q;
     lasts_waiting = 7'(queued) + 7'(u_axi_write.burst_active_q);
-    inflight = 3'(u_axi_write.inflight_valid_q[0]) + 3'(u_axi_write.inflight_valid_q[1]);
-    for (int i = 0; i < 2; i++) begin
+    inflight = '0;
+    for (int i = 0; i < RAM_READ_LATENCY; i++) begin
+      inflight = inflight + OUT_COUNT_W'(u_axi_write.inflight_valid_q[i]);
       if (u_axi_write.inflight_valid_q[i] && u_axi_write.inflight_last_q[i]) begin
         lasts_waiting = lasts_waiting + 7'd1;
       end
     end
-    for (int i = 0; i < 4; i++) begin
-      if (3'(i) < u_axi_write.out_count_q
-          && u_axi_write.out_last_q[2'(u_axi_write.out_rd_ptr_q + 2'(i))]) begin
+    for (int i = 0; i < OUT_DEPTH; i++) begin
+      if (OUT_COUNT_W'(i) < u_axi_write.out_count_q
+          && u_axi_write.out_last_q[OUT_PTR_W'(u_axi_write.out_rd_ptr_q + OUT_PTR_W'(i))]) begin
         lasts_waiting = lasts_waiting + 7'd1;
       end
     end
@@ -253,8 +260,9 @@ module kfs_dma_axi_write_formal
       assert (u_axi_write.write_wr_ptr_q == u_axi_write.response_wr_ptr_q);
       assert (7'(responses_due) == accepted);
       assert (accepted - completed == lasts_waiting);
-      assert (4'(u_axi_write.out_count_q) + 4'(inflight) <= 4'd4);
-      assert (u_axi_write.out_wr_ptr_q - u_axi_write.out_rd_ptr_q == u_axi_write.out_count_q[1:0]);
+      assert (5'(u_axi_write.out_count_q) + 5'(inflight) <= 5'(OUT_DEPTH));
+      assert (u_axi_write.out_wr_ptr_q - u_axi_write.out_rd_ptr_q
+              == u_axi_write.out_count_q[OUT_PTR_W-1:0]);
       if (u_axi_write.error_q[1]) begin
         assert (accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
       end
