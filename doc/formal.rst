@@ -45,10 +45,12 @@ interrupt. Every other input is free, with these assumptions:
 
 * The harness starts in reset. After that ``rst_n`` is free, so a reset can
   fall in any cycle, in the middle of an access or of a commit.
-* The APB host follows APB4. PENABLE is high only with PSEL, a setup cycle is
-  followed by an access cycle, address, direction, data and strobes are held
-  from the setup cycle until PREADY, and PENABLE is low in the cycle after an
-  access completes.
+* The APB host follows APB4. PENABLE is high only with PSEL and only after
+  a setup cycle or a wait state, a setup cycle is followed by an access
+  cycle, address, direction, data and strobes are held from the setup cycle
+  until PREADY, and PENABLE is low in the cycle after an access completes.
+  The control unit decodes the address in the setup cycle, so an access
+  without one is outside APB4 and outside the proof.
 * A unit answers only a request with its own table id. It may answer late or
   never.
 
