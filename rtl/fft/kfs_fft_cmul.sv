@@ -14,9 +14,17 @@ module kfs_fft_cmul
 
   localparam int unsigned PRODUCT_W = DATA_W + TWIDDLE_W;
   localparam int unsigned ROUND_SHIFT = TWIDDLE_W - 1;
-  localparam int unsigned LOW_W = ROUND_SHIFT + 3;
+  localparam int unsigned LOW_W = ROUND_SHIFT + 4;  // two low parts of up to 2^16 each and the half
   localparam int unsigned HIGH_W = PRODUCT_W - ROUND_SHIFT + 1;
+  localparam int unsigned TWIDDLE_LOW_W = 8;  // twiddle bits of the low partial product
+  localparam int unsigned PARTIAL_W = PRODUCT_W - TWIDDLE_LOW_W;
+  localparam int unsigned PARTIAL_SHIFT = ROUND_SHIFT - TWIDDLE_LOW_W;
   localparam logic signed [HIGH_W-1:0] DATA_MAX = HIGH_W'((1 << (DATA_W - 1)) - 1);
+
+  typedef struct packed {
+    logic signed [PARTIAL_W-1:0] high;
+    logic signed [PARTIAL_W-1:0] low;
+  } partial_t;
 
   // TWIDDLE COPY
   // Every multiplier takes its own copy of the twiddle a cycle ahead of the
@@ -37,22 +45,43 @@ module kfs_fft_cmul
     end
   end
 
-  // PRODUCTS
-  logic signed [PRODUCT_W-1:0] re_re_s1;
-  logic signed [PRODUCT_W-1:0] im_im_s1;
-  logic signed [PRODUCT_W-1:0] re_im_s1;
-  logic signed [PRODUCT_W-1:0] im_re_s1;
+  // TWIDDLE HALVES
+  logic signed [TWIDDLE_W-TWIDDLE_LOW_W-1:0] twiddle_re_high;
+  logic signed [TWIDDLE_W-TWIDDLE_LOW_W-1:0] twiddle_im_high;
+  logic signed [            TWIDDLE_LOW_W:0] twiddle_re_low;
+  logic signed [            TWIDDLE_LOW_W:0] twiddle_im_low;
+
+  assign twiddle_re_high = twiddle_re_q[TWIDDLE_W-1:TWIDDLE_LOW_W];
+  assign twiddle_im_high = twiddle_im_q[TWIDDLE_W-1:TWIDDLE_LOW_W];
+  assign twiddle_re_low  = {1'b0, twiddle_re_q[TWIDDLE_LOW_W-1:0]};
+  assign twiddle_im_low  = {1'b0, twiddle_im_q[TWIDDLE_LOW_W-1:0]};
+
+  // PARTIAL PRODUCTS
+  // Each 18 x 16 product is registered as data times the signed high and the
+  // unsigned low byte of the twiddle, so that no full product is formed in
+  // one cycle. The low partial product is below 2^25 in magnitude and fits
+  // the same width as the high one.
+  partial_t re_re_s1;
+  partial_t im_im_s1;
+  partial_t re_im_s1;
+  partial_t im_re_s1;
 
   always_ff @(posedge clk) begin
-    re_re_s1 <= data_in.re * twiddle_re_q;
-    im_im_s1 <= data_in.im * twiddle_im_q;
-    re_im_s1 <= data_in.re * twiddle_im_q;
-    im_re_s1 <= data_in.im * twiddle_re_q;
+    re_re_s1.high <= data_in.re * twiddle_re_high;
+    re_re_s1.low  <= data_in.re * twiddle_re_low;
+    im_im_s1.high <= data_in.im * twiddle_im_high;
+    im_im_s1.low  <= data_in.im * twiddle_im_low;
+    re_im_s1.high <= data_in.re * twiddle_im_high;
+    re_im_s1.low  <= data_in.re * twiddle_im_low;
+    im_re_s1.high <= data_in.im * twiddle_re_high;
+    im_re_s1.low  <= data_in.im * twiddle_re_low;
   end
 
   // SPLIT SUMS
   // Cut at the rounding position so that only the carry of the low part
-  // reaches the high sum in the next cycle.
+  // reaches the high sum in the next cycle. A product is high * 2^8 + low,
+  // and each partial product adds its bits below bit 15 of the product to
+  // the low sum and the rest to the high sum.
   logic signed [ LOW_W-1:0] re_low_s2;
   logic signed [ LOW_W-1:0] im_low_s2;
   logic signed [HIGH_W-1:0] re_high_s2;
@@ -60,21 +89,20 @@ module kfs_fft_cmul
 
   localparam logic signed [LOW_W-1:0] ROUND_HALF = LOW_W'(1 << (ROUND_SHIFT - 1));
 
-  logic signed [LOW_W-1:0] re_re_low;
-  logic signed [LOW_W-1:0] im_im_low;
-  logic signed [LOW_W-1:0] re_im_low;
-  logic signed [LOW_W-1:0] im_re_low;
+  function automatic logic signed [LOW_W-1:0] low_part(input partial_t product);
+    return LOW_W'({product.high[PARTIAL_SHIFT-1:0], TWIDDLE_LOW_W'(0)}) +
+        LOW_W'(product.low[ROUND_SHIFT-1:0]);
+  endfunction
 
-  assign re_re_low = LOW_W'(re_re_s1[ROUND_SHIFT-1:0]);
-  assign im_im_low = LOW_W'(im_im_s1[ROUND_SHIFT-1:0]);
-  assign re_im_low = LOW_W'(re_im_s1[ROUND_SHIFT-1:0]);
-  assign im_re_low = LOW_W'(im_re_s1[ROUND_SHIFT-1:0]);
+  function automatic logic signed [HIGH_W-1:0] high_part(input partial_t product);
+    return HIGH_W'(product.high >>> PARTIAL_SHIFT) + HIGH_W'(product.low >>> ROUND_SHIFT);
+  endfunction
 
   always_ff @(posedge clk) begin
-    re_low_s2  <= re_re_low - im_im_low + ROUND_HALF;
-    im_low_s2  <= re_im_low + im_re_low + ROUND_HALF;
-    re_high_s2 <= HIGH_W'(re_re_s1 >>> ROUND_SHIFT) - HIGH_W'(im_im_s1 >>> ROUND_SHIFT);
-    im_high_s2 <= HIGH_W'(re_im_s1 >>> ROUND_SHIFT) + HIGH_W'(im_re_s1 >>> ROUND_SHIFT);
+    re_low_s2  <= low_part(re_re_s1) - low_part(im_im_s1) + ROUND_HALF;
+    im_low_s2  <= low_part(re_im_s1) + low_part(im_re_s1) + ROUND_HALF;
+    re_high_s2 <= high_part(re_re_s1) - high_part(im_im_s1);
+    im_high_s2 <= high_part(re_im_s1) + high_part(im_re_s1);
   end
 
   // ROUND AND SATURATE
