@@ -206,11 +206,12 @@ rounding adds no logic level to the critical paths:
 * In a butterfly, the carry that rounds a halved result depends only on the
   two low bits of the exact result, which come from the operands' two low
   bits, so it enters the same adder as before.
-* In ``kfs_fft_cmul`` the sums are split at bit 15 in the cycle after the
-  products. The last cycle adds the half, detects a tie from the low part
+* In ``kfs_fft_cmul`` the first cycle registers each product as two partial
+  products, the data times the signed high byte and times the unsigned low
+  byte of the twiddle. The second cycle sums them, split at bit 15 of the
+  product. The last cycle adds the half, detects a tie from the low part
   (zero after the half is added) and clears the LSB of the result on a tie.
-  The tie test runs beside the carry add, and the products keep their own
-  cycle.
+  The tie test runs beside the carry add.
 
 =============================  ==========  ==============================
 Pipeline element               Cycles      Count

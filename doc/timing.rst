@@ -77,7 +77,9 @@ keeps the behaviour and the latency at the unit's ports.
   so each twiddle bit drove 16 multipliers. Each complex multiplier registers
   its own copy of the twiddle, kept apart by a ``keep`` attribute because
   Yosys would merge the equal registers, and the rotators form their twiddle
-  index one cycle earlier.
+  index one cycle earlier. The first cycle registers each 18 x 16 product as
+  two 18 x 8 partial products, which the second cycle adds into its split
+  sums, so the latency stays at three cycles.
 - ``kfs_fft_delay``. The output half select of a RAM delay line is held in
   eight copies of 36 bits each, and the hold register loads on every cycle.
 - ``kfs_stokes``. Stage 2 registers the four partial products of each output,
@@ -102,7 +104,7 @@ on the RTL with the three-cycle RAM wrappers.
 Unit                Cells    Slack   Input   Output  Worst path
 ==================  =======  ======  ======  ======  ============================================================
 ``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the first product register of ``kfs_fft_cmul``
+``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the product register, RTL before the split
 ``kfs_dma``         75,338   -392    561     886     ring 1 ``open_q`` to ``close_drop_count`` and ``credit_q``
 ``kfs_ctrl``        10,083   -1,261  -1,261  -542    ``apb_paddr`` through the register decode to ``u_pps.spectrum_high_q``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
@@ -127,17 +129,25 @@ outputs. The worst path runs from ``apb_paddr`` through the register decode
 and a chain of wide ORs into the PPS spectrum register (``spectrum_high_q``).
 The control unit was not timed before either, and its RTL is not changed here.
 
-``kfs_fft`` misses the margin by 226 ps in the 18 x 16 products of
+``kfs_fft`` missed the margin by 226 ps in the 18 x 16 products of
 ``kfs_fft_cmul``, from the registered twiddle copy to the first product
 register (``re_re_s1`` and ``im_re_s1``). ABC maps each product as an array
-with a ripple-carry final adder, and the worst endpoints are in the lane
+with a ripple-carry final adder, and the worst endpoints were in the lane
 rotator of lane 7 and the rotators of stages 3, 5 and 11. Twenty endpoints
-fail, with a total negative slack of 1,724 ps. The RAM delay lines no longer
+failed, with a total negative slack of 1,724 ps. The RAM delay lines did not
 appear among them. On its own, the stage 0 delay line (``kfs_fft_delay`` with
-DEPTH=8192, 288 stand-in macros) now has 1,014 ps of slack at its output and
-1,282 ps at every register, where it had -9,800 ps. The products can be split
-over two cycles, at the cost of one cycle per rotator and a new FFT latency,
-which is the FFT's own change to make.
+DEPTH=8192, 288 stand-in macros) has 1,014 ps of slack at its output and
+1,282 ps at every register, where it had -9,800 ps. The row above gives that
+run, on the RTL before the products were split.
+
+The products are now registered as partial products, as described above.
+``syn/timing_unit.sh kfs_fft_cmul`` times the multiplier alone, and there its
+worst slack is set by the data input with its 781 ps input delay (-664 ps
+before the split, -182 ps after). Inside the FFT the data come from a
+register, so we read the paths between registers from the same netlist with
+OpenSTA. Their worst slack rose from 28 ps to 519 ps, into the partial
+product registers, and the second cycle keeps 904 ps. The whole FFT has not
+been timed again yet.
 
 Paths between units
 -------------------
