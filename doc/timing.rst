@@ -104,7 +104,7 @@ on the RTL with the three-cycle RAM wrappers.
 Unit                Cells    Slack   Input   Output  Worst path
 ==================  =======  ======  ======  ======  ============================================================
 ``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the product register, RTL before the split
+``kfs_fft``         631,672  70      675     1,187   lane rotator ``kfs_twiddle``, inside the coarse-fine product
 ``kfs_dma``         75,338   -392    561     886     ring 1 ``open_q`` to ``close_drop_count`` and ``credit_q``
 ``kfs_ctrl``        10,083   -1,261  -1,261  -542    ``apb_paddr`` through the register decode to ``u_pps.spectrum_high_q``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
@@ -131,23 +131,13 @@ The control unit was not timed before either, and its RTL is not changed here.
 
 ``kfs_fft`` missed the margin by 226 ps in the 18 x 16 products of
 ``kfs_fft_cmul``, from the registered twiddle copy to the first product
-register (``re_re_s1`` and ``im_re_s1``). ABC maps each product as an array
-with a ripple-carry final adder, and the worst endpoints were in the lane
-rotator of lane 7 and the rotators of stages 3, 5 and 11. Twenty endpoints
-failed, with a total negative slack of 1,724 ps. The RAM delay lines did not
-appear among them. On its own, the stage 0 delay line (``kfs_fft_delay`` with
+register, with twenty failing endpoints. The products are now registered as
+partial products, as described above, and the whole FFT meets the margin by
+70 ps with no failing endpoint. Its worst path now lies inside the
+coarse-fine product of the twiddle generators of the lane rotator (lanes 4
+and 1). On its own, the stage 0 delay line (``kfs_fft_delay`` with
 DEPTH=8192, 288 stand-in macros) has 1,014 ps of slack at its output and
-1,282 ps at every register, where it had -9,800 ps. The row above gives that
-run, on the RTL before the products were split.
-
-The products are now registered as partial products, as described above.
-``syn/timing_unit.sh kfs_fft_cmul`` times the multiplier alone, and there its
-worst slack is set by the data input with its 781 ps input delay (-664 ps
-before the split, -182 ps after). Inside the FFT the data come from a
-register, so we read the paths between registers from the same netlist with
-OpenSTA. Their worst slack rose from 28 ps to 519 ps, into the partial
-product registers, and the second cycle keeps 904 ps. The whole FFT has not
-been timed again yet.
+1,282 ps at every register, where it had -9,800 ps.
 
 Paths between units
 -------------------
