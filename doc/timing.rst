@@ -155,7 +155,7 @@ the input slack of the receiver add up to at least 521 ps. For
 ``chain_busy`` the two gate levels (about 50 ps) come on top.
 
 With the figures above the check holds for every path into ``kfs_dma``
-(input slack 561 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (678 ps
+(input slack 561 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (675 ps
 and 1,187 ps). It fails for every path that starts or ends in ``kfs_ctrl``,
 whose port slacks are negative, including ``chain_busy``, and for the
 ingress paths, which have 198 ps at each side and would need 323 ps at the
