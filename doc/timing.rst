@@ -77,7 +77,9 @@ keeps the behaviour and the latency at the unit's ports.
   so each twiddle bit drove 16 multipliers. Each complex multiplier registers
   its own copy of the twiddle, kept apart by a ``keep`` attribute because
   Yosys would merge the equal registers, and the rotators form their twiddle
-  index one cycle earlier.
+  index one cycle earlier. The first cycle registers each 18 x 16 product as
+  two 18 x 8 partial products, which the second cycle adds into its split
+  sums, so the latency stays at three cycles.
 - ``kfs_fft_delay``. The output half select of a RAM delay line is held in
   eight copies of 36 bits each, and the hold register loads on every cycle.
 - ``kfs_stokes``. Stage 2 registers the four partial products of each output,
@@ -102,7 +104,7 @@ on the RTL with the three-cycle RAM wrappers.
 Unit                Cells    Slack   Input   Output  Worst path
 ==================  =======  ======  ======  ======  ============================================================
 ``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         735,336  -226    678     1,187   twiddle copy to the first product register of ``kfs_fft_cmul``
+``kfs_fft``         631,672  70      675     1,187   lane rotator ``kfs_twiddle``, inside the coarse-fine product
 ``kfs_dma``         76,500   3       529     893     ring 1 ``written_q`` to the drop counter ``close_drop_count``
 ``kfs_ctrl``        10,689   49      159     49      ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
@@ -128,17 +130,15 @@ the drop counters, are 25 to 180 ps clear.
 access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
 the same cycles as before.
 
-``kfs_fft`` misses the margin by 226 ps in the 18 x 16 products of
+``kfs_fft`` missed the margin by 226 ps in the 18 x 16 products of
 ``kfs_fft_cmul``, from the registered twiddle copy to the first product
-register (``re_re_s1`` and ``im_re_s1``). ABC maps each product as an array
-with a ripple-carry final adder, and the worst endpoints are in the lane
-rotator of lane 7 and the rotators of stages 3, 5 and 11. Twenty endpoints
-fail, with a total negative slack of 1,724 ps. The RAM delay lines no longer
-appear among them. On its own, the stage 0 delay line (``kfs_fft_delay`` with
-DEPTH=8192, 288 stand-in macros) now has 1,014 ps of slack at its output and
-1,282 ps at every register, where it had -9,800 ps. The products can be split
-over two cycles, at the cost of one cycle per rotator and a new FFT latency,
-which is the FFT's own change to make.
+register, with twenty failing endpoints. The products are now registered as
+partial products, as described above, and the whole FFT meets the margin by
+70 ps with no failing endpoint. Its worst path now lies inside the
+coarse-fine product of the twiddle generators of the lane rotator (lanes 4
+and 1). On its own, the stage 0 delay line (``kfs_fft_delay`` with
+DEPTH=8192, 288 stand-in macros) has 1,014 ps of slack at its output and
+1,282 ps at every register, where it had -9,800 ps.
 
 Paths between units
 -------------------
@@ -156,7 +156,7 @@ the input slack of the receiver add up to at least 521 ps. For
 ``chain_busy`` the two gate levels (about 50 ps) come on top.
 
 With the figures above the check holds for every path into ``kfs_dma``
-(input slack 529 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (678 ps
+(input slack 529 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (675 ps
 and 1,187 ps). It fails for every path that starts or ends in ``kfs_ctrl``,
 whose port slacks are negative, including ``chain_busy``, and for the
 ingress paths, which have 198 ps at each side and would need 323 ps at the
