@@ -1,9 +1,9 @@
 // Simulation model of the ASAP7 stand-in macro fakeram7_128x64.
 module fakeram7_128x64 (
-    input  logic                clk,
-    input  logic                ce_in,
-    input  logic                we_in,
-    input  logic [6:0] addr_in,
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
     input  logic [63:0] wd_in,
     output logic [63:0] rd_out
 );

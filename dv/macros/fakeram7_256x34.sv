@@ -1,9 +1,9 @@
 // Simulation model of the ASAP7 stand-in macro fakeram7_256x34.
 module fakeram7_256x34 (
-    input  logic                clk,
-    input  logic                ce_in,
-    input  logic                we_in,
-    input  logic [7:0] addr_in,
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
     input  logic [33:0] wd_in,
     output logic [33:0] rd_out
 );

@@ -1,9 +1,9 @@
 // Simulation model of the ASAP7 stand-in macro fakeram7_64x256.
 module fakeram7_64x256 (
-    input  logic                clk,
-    input  logic                ce_in,
-    input  logic                we_in,
-    input  logic [5:0] addr_in,
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
     input  logic [255:0] wd_in,
     output logic [255:0] rd_out
 );

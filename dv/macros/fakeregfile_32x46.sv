@@ -1,12 +1,12 @@
 // Simulation model of the ASAP7 stand-in register file fakeregfile_32x46.
 module fakeregfile_32x46 (
-    input  logic                rclk,
-    input  logic                wclk,
-    input  logic                ren_in,
-    input  logic [4:0] raddr_in,
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
     output logic [45:0] rdata_out,
-    input  logic                wen_in,
-    input  logic [4:0] waddr_in,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
     input  logic [45:0] wdata_in,
     input  logic [45:0] wmask_in
 );
@@ -22,7 +22,8 @@ module fakeregfile_32x46 (
 
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      read_write_collision: assert (!(wen_in && raddr_in == waddr_in))
+      read_write_collision :
+      assert (!(wen_in && raddr_in == waddr_in))
       else $error("fakeregfile_32x46: read and write of word %0d in one cycle", raddr_in);
       rdata_out <= mem[raddr_in];
     end

@@ -455,7 +455,7 @@ package kfs_tb_pkg;
         if (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0)
           tb_error($sformatf("AXI AWVALID %b WVALID %b during reset", vif.awvalid, vif.wvalid));
         aw_stalled = 0;
-        w_stalled  = 0;
+        w_stalled = 0;
         reset_just_released = 1;
         return;
       end
@@ -959,10 +959,17 @@ package kfs_tb_pkg;
       ) > 0) begin
         split_words(line, words);
         if (words.size() == 0) continue;
-        if (words.size() == 2 && words[0] == "until" && parse_number(words[1], last_cycle)) continue;
-        if (words.size() != 4 || !parse_number(words[0], number[0])
-            || !parse_number(words[1], number[1]) || !parse_number(words[2], number[2])
-            || !parse_number(words[3], number[3])) begin
+        if (words.size() == 2 && words[0] == "until" && parse_number(words[1], last_cycle))
+          continue;
+        if (words.size() != 4 || !parse_number(
+                words[0], number[0]
+            ) || !parse_number(
+                words[1], number[1]
+            ) || !parse_number(
+                words[2], number[2]
+            ) || !parse_number(
+                words[3], number[3]
+            )) begin
           tb_error($sformatf("%s: bad line: %s", path, trim(line)));
           continue;
         end
@@ -982,7 +989,7 @@ package kfs_tb_pkg;
     endfunction
 
     // One call per cycle at the sample point
-    function void sample(longint cycle, logic pin, logic rst_n, logic rst_sync_n);
+    function void sample (longint cycle, logic pin, logic rst_n, logic rst_sync_n);
       if (rst_n !== 1'b1 || rst_sync_n !== 1'b1) begin
         if (rst_n !== 1'b1 && pin !== 1'b0)
           fail($sformatf("%b in cycle %0d while rst_n is low", pin, cycle));
@@ -1019,9 +1026,13 @@ package kfs_tb_pkg;
       for (int unsigned i = next; i < expected.size(); i++)
       if (expected[i].cycle < last_cycle) begin
         missed++;
-        fail($sformatf("change to %0b in cycle %0d (run %0d spectrum %0d) never seen",
-                       expected[i].level, expected[i].cycle, expected[i].run,
-                       expected[i].spectrum));
+        fail($sformatf(
+             "change to %0b in cycle %0d (run %0d spectrum %0d) never seen",
+             expected[i].level,
+             expected[i].cycle,
+             expected[i].run,
+             expected[i].spectrum
+             ));
       end
       $display("noise_diode: %0d changes expected, %0d seen, %0d mismatches", expected.size(),
                seen, mismatches);
@@ -1047,7 +1058,7 @@ package kfs_tb_pkg;
   localparam int REQUEST_LATE = 3;  // last cycle after the nominal ring request
 
   typedef struct packed {
-    logic             access;  // APB access cycle
+    logic access;                    // APB access cycle
     logic             write;
     logic [15:0]      address;
     logic [31:0]      data;
@@ -1100,9 +1111,9 @@ package kfs_tb_pkg;
     endfunction
 
     function void reset();
-      status = '0;
+      status  = '0;
       unknown = '0;
-      enable = '0;
+      enable  = '0;
       for (int r = 0; r < RINGS; r++) begin
         irq_count[r] = 1;
         irq_timeout[r] = 0;
@@ -1232,7 +1243,7 @@ package kfs_tb_pkg;
             good = 0;
           end
           16'h0504: tolerance = longint'(in.data[15:0]);
-          default: ;
+          default:  ;
         endcase
       end
       // an event wins over a clear in the same cycle
@@ -1254,7 +1265,7 @@ package kfs_tb_pkg;
       for (int r = 0; r < RINGS; r++)
       if (now >= window_start[r] && now <= window_end[r]) open[IRQ_RING0+r] = 1'b1;
       known_high = status & ~unknown & ~open & enable;
-      doubtful = (unknown | open) & enable;
+      doubtful   = (unknown | open) & enable;
       if (pin === 1'b1 && irq_last !== 1'b1) begin
         rises++;
         for (int r = 0; r < RINGS; r++)

@@ -134,24 +134,24 @@ module kfs_tb_top
   );
 
   // MODELS
-  kfs_tb_config  config_file;
-  kfs_tb_random  reset_noise;
-  kfs_apb_host   apb;
-  kfs_axi_slave  axi;
+  kfs_tb_config config_file;
+  kfs_tb_random reset_noise;
+  kfs_apb_host apb;
+  kfs_axi_slave axi;
   kfs_scoreboard scoreboard;
-  kfs_host       host;
+  kfs_host host;
 
-  string         case_dir;
-  string         test_name = "scenario";
-  longint        run_cycles;
-  longint        poll_interval = 64;
-  longint        watchdog_cycles = WATCHDOG_CYCLES;
-  longint        scenario_next_cycle = -1;  // cycle of the next scenario APB access
-  bit            scenario_waiting = 0;
-  bit            run_over = 0;
-  bit            host_enabled = 1;
-  int unsigned   apb_line_count = 0;
-  int unsigned   apb_lines_played = 0;
+  string case_dir;
+  string test_name = "scenario";
+  longint run_cycles;
+  longint poll_interval = 64;
+  longint watchdog_cycles = WATCHDOG_CYCLES;
+  longint scenario_next_cycle = -1;  // cycle of the next scenario APB access
+  bit scenario_waiting = 0;
+  bit run_over = 0;
+  bit host_enabled = 1;
+  int unsigned apb_line_count = 0;
+  int unsigned apb_lines_played = 0;
 
   // Scenario resets, cycle and length
   longint reset_at[$];
@@ -491,8 +491,8 @@ module kfs_tb_top
       diode_check.sample(pins_if.cycle, pins_if.noise_diode, pins_if.rst_n, pins_if.rst_sync_n);
       if (pins_if.rst_n !== 1'b1 || pins_if.rst_sync_n !== 1'b1) begin
         if (pins_if.rst_n !== 1'b1 && pins_if.irq !== 1'b0)
-          irq_check.fail($sformatf("%b in cycle %0d while rst_n is low", pins_if.irq,
-                                   pins_if.cycle));
+          irq_check.fail($sformatf("%b in cycle %0d while rst_n is low", pins_if.irq, pins_if.cycle
+                         ));
         irq_check.reset();
       end else begin
         irq_check.check(pins_if.cycle, pins_if.irq);
@@ -588,8 +588,11 @@ module kfs_tb_top
       if (words.size() == 0) continue;
       if (words.size() == 3 && words[1] == "=" && parse_number(words[2], low)) begin
         high = low;
-      end else if (!(words.size() == 4 && words[1] == "in" && parse_number(words[2], low)
-                     && parse_number(words[3], high))) begin
+      end else if (!(words.size() == 4 && words[1] == "in" && parse_number(
+              words[2], low
+          ) && parse_number(
+              words[3], high
+          ))) begin
         tb_error({path, ": bad line: ", trim(text)});
         continue;
       end
@@ -600,8 +603,7 @@ module kfs_tb_top
       apb.read(address, value, slverr);
       if (slverr) tb_error($sformatf("counter %s at 0x%04h answered PSLVERR", words[0], address));
       if (longint'(value) < (low & 64'hFFFF_FFFF) || longint'(value) > (high & 64'hFFFF_FFFF))
-        tb_error($sformatf("counter %s: expected %0d to %0d seen %0d", words[0], low, high, value
-                 ));
+        tb_error($sformatf("counter %s: expected %0d to %0d seen %0d", words[0], low, high, value));
       else if (low == high) $display("counter %s = %0d", words[0], value);
       else $display("counter %s = %0d (%0d to %0d)", words[0], value, low, high);
     end
@@ -717,9 +719,9 @@ module kfs_tb_top
     reset_response = config_file.get_int("axi_reset_response", 0) != 0;
     value = config_file.get_int("axi_error_burst", -1);
     if (value >= 0) axi.error_bursts.push_back(value);
-    scoreboard = new();
+    scoreboard  = new();
     diode_check = new();
-    irq_check = new();
+    irq_check   = new();
     if (!diode_check.load({case_dir, "/expected_diode.txt"}))
       tb_error({"cannot open ", case_dir, "/expected_diode.txt"});
     host = new(apb, axi, scoreboard);
@@ -793,7 +795,7 @@ module kfs_tb_top
     repeat (STARTUP_CYCLES) @(negedge clk);
     if (pins_if.rst_sync_n !== 1'b1)
       tb_error("internal reset still asserted after the start-up wait");
-    cycle_origin = raw_cycle;
+    cycle_origin  = raw_cycle;
 
     // Scenario cycle 0
     pin_checks_on = 1;

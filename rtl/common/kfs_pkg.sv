@@ -101,7 +101,7 @@ package kfs_pkg;
 
   // SK TO FILTERBANK
   typedef struct packed {
-    logic [CHANNELS_PER_CYCLE-1:0]                  masked;
+    logic [CHANNELS_PER_CYCLE-1:0]                 masked;
     logic [CHANNELS_PER_CYCLE-1:0][STOKES_I_W-1:0] stokes_i;
   } kfs_power_channels_t;
 
@@ -160,16 +160,16 @@ package kfs_pkg;
 
   // Per-beat control from the block schedule
   typedef struct packed {
-    logic                           valid;        // beat of a running frame
+    logic                           valid;         // beat of a running frame
     logic                           frame_start;
     logic                           frame_end;
     logic                           beat_odd;
     logic                           pass_start;
     logic                           pass_end;
     logic [LOG2_CHANNEL_BLOCKS-1:0] block;
-    logic                           active;       // block past its lead-in
-    logic                           sk_first;     // first spectrum of an SK block
-    logic                           release_pass; // release of the previous SK block
+    logic                           active;        // block past its lead-in
+    logic                           sk_first;      // first spectrum of an SK block
+    logic                           release_pass;  // release of the previous SK block
     logic                           blanked;
     logic                           mask_valid;
     logic                           restart;
@@ -230,42 +230,42 @@ package kfs_pkg;
   localparam logic [7:0] RECORD_TYPE_FILTERBANK = 8'd1;
 
   typedef struct packed {
-    logic [14:0] blanked_blocks;  // SK blocks blanked in this channel block
+    logic [14:0] blanked_blocks;    // SK blocks blanked in this channel block
     logic [16:0] diode_on_spectra;  // unblanked diode-on spectra integrated
   } kfs_block_word_t;
 
   typedef struct packed {
-    logic [9:0]  reserved;
-    logic        restart;           // first record after a start or commit
-    logic        saturation;        // any Stokes saturation
-    logic        fft_overflow;      // any FFT stage overflow
-    logic        diode_transition;  // any spectrum in a diode transition
-    logic        zero_filled;       // any zero-filled spectrum
-    logic        diode_on;          // diode state at the first spectrum
+    logic [9:0] reserved;
+    logic       restart;           // first record after a start or commit
+    logic       saturation;        // any Stokes saturation
+    logic       fft_overflow;      // any FFT stage overflow
+    logic       diode_transition;  // any spectrum in a diode transition
+    logic       zero_filled;       // any zero-filled spectrum
+    logic       diode_on;          // diode state at the first spectrum
   } kfs_header_flags_t;
 
   typedef struct packed {
-    kfs_block_word_t [CHANNEL_BLOCKS-1:0] block_word;  // words 16 to 31, block 0 in word 16
+    kfs_block_word_t [CHANNEL_BLOCKS-1:0] block_word;         // words 16 to 31, block 0 in word 16
     logic [31:0]                          reserved_15;
     logic [31:0]                          reserved_14;
-    logic [31:0]                          masked_channels;   // filterbank
-    logic [31:0]                          spectra;           // spectra per record (L or S)
-    logic [31:0]                          blanked_blocks;    // sum over channel blocks
-    logic [31:0]                          flagged_blocks;    // channel SK blocks flagged
+    logic [31:0]                          masked_channels;    // filterbank
+    logic [31:0]                          spectra;            // spectra per record (L or S)
+    logic [31:0]                          blanked_blocks;     // sum over channel blocks
+    logic [31:0]                          flagged_blocks;     // channel SK blocks flagged
     logic [31:0]                          saturation_count;
     logic [31:0]                          overflow_spectra;
-    logic [31:0]                          drop_count;        // DMA
-    logic [15:0]                          format;            // word 6 upper half
-    logic [CONFIG_COUNT_W-1:0]            config_count;      // word 6 lower half
+    logic [31:0]                          drop_count;         // DMA
+    logic [15:0]                          format;             // word 6 upper half
+    logic [CONFIG_COUNT_W-1:0]            config_count;       // word 6 lower half
     logic [SAMPLE_OFFSET_W-1:0]           sample_offset;
     logic [PPS_COUNT_W-1:0]               pps_count;
-    kfs_header_flags_t                    flags;             // word 3 upper half
+    kfs_header_flags_t                    flags;              // word 3 upper half
     logic [15:0]                          first_spectrum_hi;
     logic [31:0]                          first_spectrum_lo;
-    logic [31:0]                          length;            // DMA, bytes with header
-    logic [15:0]                          magic;             // DMA
-    logic [7:0]                           version;           // DMA
-    logic [7:0]                           record_type;       // DMA
+    logic [31:0]                          length;             // DMA, bytes with header
+    logic [15:0]                          magic;              // DMA
+    logic [7:0]                           version;            // DMA
+    logic [7:0]                           record_type;        // DMA
   } kfs_header_t;
 
   // CONFIGURATION
@@ -273,24 +273,24 @@ package kfs_pkg;
   // loads the fields it uses on the first frame_start beat whose
   // tag.config_count differs from the count it last loaded.
   typedef struct packed {
-    logic [FFT_STAGES_MAX-1:0] fft_shift;  // bit s shifts stage s, stage 0 first
+    logic [FFT_STAGES_MAX-1:0] fft_shift;               // bit s shifts stage s, stage 0 first
     logic [4:0]                stokes_shift;
-    logic [8:0]                sk_m;  // 16 to 256
+    logic [8:0]                sk_m;                    // 16 to 256
     logic [4:0]                sk_s2_shift;
     logic [15:0]               sk_t_lo;
     logic [15:0]               sk_t_hi;
-    logic [16:0]               integ_length;  // L, 64 to 65,536
+    logic [16:0]               integ_length;            // L, 64 to 65,536
     logic                      fb_enable;
-    logic [2:0]                fb_channel_log2;  // C = 2^n, 0 to 6
-    logic [8:0]                fb_time_sum;      // S, 1 to 256
-    logic [1:0]                fb_bits;          // 0: 8 bits, 1: 4 bits, 2: 2 bits
+    logic [2:0]                fb_channel_log2;         // C = 2^n, 0 to 6
+    logic [8:0]                fb_time_sum;             // S, 1 to 256
+    logic [1:0]                fb_bits;                 // 0: 8 bits, 1: 4 bits, 2: 2 bits
     logic [4:0]                fb_shift;
     logic                      diode_enable;
-    logic [15:0]               diode_period;     // spectra
-    logic [15:0]               diode_on;         // spectra on per period
-    logic [7:0]                diode_settle;     // spectra blanked after the window
-    logic                      source_enable;    // test source replaces the ADC
-    logic [31:0]               source_tone_step; // phase step per sample, 2^32 per turn
+    logic [15:0]               diode_period;            // spectra
+    logic [15:0]               diode_on;                // spectra on per period
+    logic [7:0]                diode_settle;            // spectra blanked after the window
+    logic                      source_enable;           // test source replaces the ADC
+    logic [31:0]               source_tone_step;        // phase step per sample, 2^32 per turn
     logic [7:0]                source_tone_amplitude;
     logic [7:0]                source_noise_amplitude;
   } kfs_cfg_t;
@@ -298,16 +298,16 @@ package kfs_pkg;
   // Settings that act at once, outside the commit
   typedef struct packed {
     logic        align_check_enable;
-    logic [7:0]  overrange_level;  // |sample| at or above counts as overrange
-    logic        histogram_start;  // pulse
+    logic [7:0]  overrange_level;     // |sample| at or above counts as overrange
+    logic        histogram_start;     // pulse
     logic [31:0] histogram_cycles;
   } kfs_ingress_live_t;
 
   typedef struct packed {
     logic                   enable;
-    logic [AXI_ADDR_W-1:12] base;  // 4 KB aligned
-    logic [31:12]           size;  // bytes, multiple of 4 KB
-    logic [31:0]            tail;  // byte offset written by the host
+    logic [AXI_ADDR_W-1:12] base;         // 4 KB aligned
+    logic [31:12]           size;         // bytes, multiple of 4 KB
+    logic [31:0]            tail;         // byte offset written by the host
     logic [15:0]            irq_count;
     logic [31:0]            irq_timeout;  // cycles, 0 disables
   } kfs_ring_cfg_t;

@@ -19,8 +19,11 @@ module kfs_ram_1r1w #(
   localparam int unsigned ExtraStages = (READ_LATENCY > MinReadLatency) ? READ_LATENCY - MinReadLatency : 0;
 
   if (READ_LATENCY < MinReadLatency) begin : g_latency_check
-    $error("kfs_ram_1r1w: READ_LATENCY %0d is below the %0d cycles of the tiling", READ_LATENCY,
-           MinReadLatency);
+    $error(
+        "kfs_ram_1r1w: READ_LATENCY %0d is below the %0d cycles of the tiling",
+        READ_LATENCY,
+        MinReadLatency
+    );
   end
 
   // A read of the address written in the same cycle is undefined in the
@@ -88,9 +91,9 @@ module kfs_ram_1r1w #(
       localparam int unsigned ColGroup = group % ColGroups;
 
       always_ff @(posedge clk) begin
-        group_rd_en_q[group] <= rd_en;
+        group_rd_en_q[group]   <= rd_en;
         group_rd_addr_q[group] <= rd_addr;
-        group_wr_en_q[group] <= wr_en;
+        group_wr_en_q[group]   <= wr_en;
         group_wr_addr_q[group] <= wr_addr;
         group_wr_data_q[group] <= wr_data_padded[ColGroup*GroupWidth+:GroupWidth];
       end
@@ -125,7 +128,7 @@ module kfs_ram_1r1w #(
 
       always_ff @(posedge clk) begin
         slice_read_q[slice] <= rd_en;
-        slice_row_q[slice] <= row_of(rd_addr);
+        slice_row_q[slice]  <= row_of(rd_addr);
         slice_load_q[slice] <= slice_read_q[slice];
         for (int row = 0; row < TileRows; row++) begin
           slice_select_q[slice][row] <= (slice_row_q[slice] == RowSelectW'(row));
@@ -164,9 +167,9 @@ module kfs_ram_1r1w #(
     logic [WIDTH-1:0] array_word_q;
 
     always_ff @(posedge clk) begin
-      rd_en_q <= rd_en;
+      rd_en_q   <= rd_en;
       rd_addr_q <= rd_addr;
-      wr_en_q <= wr_en;
+      wr_en_q   <= wr_en;
       wr_addr_q <= wr_addr;
       wr_data_q <= wr_data;
     end

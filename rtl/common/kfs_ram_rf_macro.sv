@@ -1,7 +1,7 @@
 // One ASAP7 two-port stand-in register file of the given shape.
 module kfs_ram_rf_macro #(
-    parameter int unsigned SHAPE = 0,
-    localparam int unsigned WIDTH = kfs_macro_pkg::rf_width(SHAPE),
+    parameter  int unsigned SHAPE  = 0,
+    localparam int unsigned WIDTH  = kfs_macro_pkg::rf_width(SHAPE),
     localparam int unsigned ADDR_W = $clog2(kfs_macro_pkg::rf_depth(SHAPE))
 ) (
     input  logic              clk,
@@ -40,7 +40,8 @@ module kfs_ram_rf_macro #(
           .wmask_in ({WIDTH{1'b1}})
       );
     end
-    default: begin : g_32x46
+    default:
+    begin : g_32x46
       fakeregfile_32x46 u_ram (
           .rclk     (clk),
           .wclk     (clk),

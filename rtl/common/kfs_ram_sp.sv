@@ -18,8 +18,11 @@ module kfs_ram_sp #(
   localparam int unsigned ExtraStages = (READ_LATENCY > MinReadLatency) ? READ_LATENCY - MinReadLatency : 0;
 
   if (READ_LATENCY < MinReadLatency) begin : g_latency_check
-    $error("kfs_ram_sp: READ_LATENCY %0d is below the %0d cycles of the tiling", READ_LATENCY,
-           MinReadLatency);
+    $error(
+        "kfs_ram_sp: READ_LATENCY %0d is below the %0d cycles of the tiling",
+        READ_LATENCY,
+        MinReadLatency
+    );
   end
 
   // The wrapper has no reset. Its pipeline follows the caller's en within three
@@ -118,7 +121,7 @@ module kfs_ram_sp #(
 
       always_ff @(posedge clk) begin
         slice_read_q[slice] <= en && !we;
-        slice_row_q[slice] <= row_of(addr);
+        slice_row_q[slice]  <= row_of(addr);
         slice_load_q[slice] <= slice_read_q[slice];
         for (int row = 0; row < TileRows; row++) begin
           slice_select_q[slice][row] <= (slice_row_q[slice] == RowSelectW'(row));

@@ -1,7 +1,7 @@
 // One ASAP7 single-port stand-in macro of the given shape.
 module kfs_ram_sp_macro #(
-    parameter int unsigned SHAPE = 0,
-    localparam int unsigned WIDTH = kfs_macro_pkg::sp_width(SHAPE),
+    parameter  int unsigned SHAPE  = 0,
+    localparam int unsigned WIDTH  = kfs_macro_pkg::sp_width(SHAPE),
     localparam int unsigned ADDR_W = $clog2(kfs_macro_pkg::sp_depth(SHAPE))
 ) (
     input  logic              clk,
@@ -93,7 +93,8 @@ module kfs_ram_sp_macro #(
           .rd_out (rdata)
       );
     end
-    default: begin : g_64x28
+    default:
+    begin : g_64x28
       fakeram7_64x28 u_ram (
           .clk    (clk),
           .ce_in  (ce),

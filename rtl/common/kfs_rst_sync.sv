@@ -3,8 +3,8 @@ module kfs_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
     input  logic clk,
-    input  logic rst_n,       // asynchronous, active low
-    output logic rst_sync_n   // released STAGES cycles after rst_n rises
+    input  logic rst_n,      // asynchronous, active low
+    output logic rst_sync_n  // released STAGES cycles after rst_n rises
 );
 
   // The chain is the one place where the asynchronous reset meets the data

@@ -202,12 +202,10 @@ module kfs_dma_checker
   end
 
   a_publish_slot0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      publish[0] |-> publish_target_ready(0));
+  assert property (@(posedge clk) disable iff (!rst_n) publish[0] |-> publish_target_ready(0));
 
   a_publish_slot1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      publish[1] |-> publish_target_ready(1));
+  assert property (@(posedge clk) disable iff (!rst_n) publish[1] |-> publish_target_ready(1));
 
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,14 +218,14 @@ module kfs_dma_checker
   // Every burst carries its ring and last flag in AW order, so the response
   // that publishes can be checked against the burst it answers.
   typedef struct packed {
-    logic       ring;
-    logic       last;
-    logic [7:0] len;
+    logic                  ring;
+    logic                  last;
+    logic [7:0]            len;
     logic [AXI_ADDR_W-1:0] addr;
   } burst_tag_t;
 
   burst_tag_t address_tag;
-  burst_tag_t response_tags[$];
+  burst_tag_t response_tags     [$];
   logic       error_since_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,8 +234,8 @@ module kfs_dma_checker
       error_since_flush <= 1'b0;
     end else begin
       if (m_axi_awvalid && m_axi_awready) begin
-        response_tags.push_back('{ring: address_tag.ring, last: address_tag.last, len: m_axi_awlen,
-                                  addr: m_axi_awaddr});
+        response_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
+                                len: m_axi_awlen, addr: m_axi_awaddr});
       end
       if (m_axi_bvalid && m_axi_bready) begin
         void'(response_tags.pop_front());
@@ -303,14 +301,20 @@ module kfs_dma_checker
       published_unwritten <= '0;
       for (int r = 0; r < RINGS; r++) begin
         if (admit[r]) begin
-          for (int unsigned w = admit_start[r]; w != admit_end[r];
-               w = (w + 1 == ring_words[r]) ? 0 : w + 1) begin
+          for (
+              int unsigned w = admit_start[r];
+              w != admit_end[r];
+              w = (w + 1 == ring_words[r]) ? 0 : w + 1
+          ) begin
             written[r].delete(w);
           end
         end
         if (head_move_q[r]) begin
-          for (int unsigned w = head_before_q[r]; w != dma_ctrl_head[r][31:4];
-               w = (w + 1 == ring_words[r]) ? 0 : w + 1) begin
+          for (
+              int unsigned w = head_before_q[r];
+              w != dma_ctrl_head[r][31:4];
+              w = (w + 1 == ring_words[r]) ? 0 : w + 1
+          ) begin
             if (!written[r].exists(w)) begin
               published_unwritten[r] <= 1'b1;
             end

@@ -482,7 +482,7 @@ module kfs_dma_ring
   always_comb begin
     publish_offset = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (5'(i) < issued_slots && !slot_q[4'(publish_ptr_q[3:0] + 4'(i))].aborted) begin
+      if (5'(i) < issued_slots && !slot_q[4'(publish_ptr_q[3:0]+4'(i))].aborted) begin
         publish_offset = 5'(i);
       end
     end

@@ -26,26 +26,26 @@ module kfs_top
     output logic                  apb_pslverr,
 
     // AXI4 master, write channels
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [  AXI_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic                  m_axi_awlock,
-    output logic [           3:0] m_axi_awcache,
-    output logic [           2:0] m_axi_awprot,
-    output logic [           3:0] m_axi_awqos,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic                    m_axi_awvalid,
+    input  logic                    m_axi_awready,
+    output logic [    AXI_ID_W-1:0] m_axi_awid,
+    output logic [  AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [             7:0] m_axi_awlen,
+    output logic [             2:0] m_axi_awsize,
+    output logic [             1:0] m_axi_awburst,
+    output logic                    m_axi_awlock,
+    output logic [             3:0] m_axi_awcache,
+    output logic [             2:0] m_axi_awprot,
+    output logic [             3:0] m_axi_awqos,
+    output logic                    m_axi_wvalid,
+    input  logic                    m_axi_wready,
+    output logic [  AXI_DATA_W-1:0] m_axi_wdata,
     output logic [AXI_DATA_W/8-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
+    output logic                    m_axi_wlast,
+    input  logic                    m_axi_bvalid,
+    output logic                    m_axi_bready,
+    input  logic [    AXI_ID_W-1:0] m_axi_bid,
+    input  logic [             1:0] m_axi_bresp,
 
     // AXI4 master, read channels, held inactive
     /* verilator lint_off UNUSEDSIGNAL */
@@ -95,65 +95,65 @@ module kfs_top
   );
 
   // CONTROL TO UNITS
-  kfs_cfg_t                  ctrl_units_cfg;
-  kfs_ingress_live_t         ctrl_ingress_live;
-  kfs_ring_cfg_t [RINGS-1:0] ctrl_dma_ring;
-  logic                      ctrl_ingress_start;
-  logic                      ctrl_ingress_stop;
-  logic                      ctrl_ingress_commit_armed;
-  logic [SPECTRUM_W-1:0]     ctrl_ingress_commit_spectrum;
-  logic [PPS_COUNT_W-1:0]    ctrl_ingress_pps_count;
-  logic [SAMPLE_OFFSET_W-1:0] ctrl_ingress_sample_offset;
-  kfs_table_req_t            ctrl_units_table_req;
+  kfs_cfg_t                                         ctrl_units_cfg;
+  kfs_ingress_live_t                                ctrl_ingress_live;
+  kfs_ring_cfg_t        [          RINGS-1:0]       ctrl_dma_ring;
+  logic                                             ctrl_ingress_start;
+  logic                                             ctrl_ingress_stop;
+  logic                                             ctrl_ingress_commit_armed;
+  logic                 [     SPECTRUM_W-1:0]       ctrl_ingress_commit_spectrum;
+  logic                 [    PPS_COUNT_W-1:0]       ctrl_ingress_pps_count;
+  logic                 [SAMPLE_OFFSET_W-1:0]       ctrl_ingress_sample_offset;
+  kfs_table_req_t                                   ctrl_units_table_req;
 
   // UNITS TO CONTROL
-  logic                      ingress_ctrl_running;
-  logic [SPECTRUM_W-1:0]     ingress_ctrl_spectrum;
-  logic                      ingress_ctrl_commit_taken;
-  logic [CONFIG_COUNT_W-1:0] ingress_ctrl_config_count;
-  logic                      ingress_ctrl_spectrum_event;
-  logic                      ingress_ctrl_zero_filled_event;
-  logic [4:0]                ingress_ctrl_overrange_event;
-  logic                      ingress_ctrl_pattern_error_event;
-  kfs_table_rsp_t            ingress_ctrl_table_rsp;
-  kfs_table_rsp_t            pfb_ctrl_table_rsp;
-  logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
-  logic                      fft_ctrl_spectrum_overflow;
-  logic                      stokes_ctrl_saturation_event;
-  logic [4:0]                sk_ctrl_flagged_event;
-  logic [CONFIG_COUNT_W-1:0] filterbank_ctrl_config_count;
-  kfs_table_rsp_t            filterbank_ctrl_table_rsp;
-  logic [RINGS-1:0][31:0]    dma_ctrl_head;
-  logic [RINGS-1:0]          dma_ctrl_irq;
-  logic [RINGS-1:0]          dma_ctrl_published_event;
-  logic [RINGS-1:0]          dma_ctrl_dropped_event;
-  logic                      dma_ctrl_axi_error_event;
-  logic                      chain_busy;
+  logic                                             ingress_ctrl_running;
+  logic                 [     SPECTRUM_W-1:0]       ingress_ctrl_spectrum;
+  logic                                             ingress_ctrl_commit_taken;
+  logic                 [ CONFIG_COUNT_W-1:0]       ingress_ctrl_config_count;
+  logic                                             ingress_ctrl_spectrum_event;
+  logic                                             ingress_ctrl_zero_filled_event;
+  logic                 [                4:0]       ingress_ctrl_overrange_event;
+  logic                                             ingress_ctrl_pattern_error_event;
+  kfs_table_rsp_t                                   ingress_ctrl_table_rsp;
+  kfs_table_rsp_t                                   pfb_ctrl_table_rsp;
+  logic                 [ FFT_STAGES_MAX-1:0]       fft_ctrl_overflow;
+  logic                                             fft_ctrl_spectrum_overflow;
+  logic                                             stokes_ctrl_saturation_event;
+  logic                 [                4:0]       sk_ctrl_flagged_event;
+  logic                 [ CONFIG_COUNT_W-1:0]       filterbank_ctrl_config_count;
+  kfs_table_rsp_t                                   filterbank_ctrl_table_rsp;
+  logic                 [          RINGS-1:0][31:0] dma_ctrl_head;
+  logic                 [          RINGS-1:0]       dma_ctrl_irq;
+  logic                 [          RINGS-1:0]       dma_ctrl_published_event;
+  logic                 [          RINGS-1:0]       dma_ctrl_dropped_event;
+  logic                                             dma_ctrl_axi_error_event;
+  logic                                             chain_busy;
 
   // SIGNAL PATH
-  kfs_frame_t           ingress_pfb_frame;
-  kfs_sample_lanes_t    ingress_pfb_x;
-  kfs_sample_lanes_t    ingress_pfb_y;
-  kfs_frame_t           pfb_fft_frame;
-  kfs_complex_lanes_t   pfb_fft_data;
-  kfs_frame_t           fft_separate_frame;
-  kfs_complex_lanes_t   fft_separate_data;
-  kfs_frame_t           separate_stokes_frame;
-  kfs_channels_t        separate_stokes_x;
-  kfs_channels_t        separate_stokes_y;
-  kfs_frame_t           stokes_sk_frame;
-  kfs_stokes_channels_t stokes_sk_data;
-  kfs_release_t         sk_integrator_release;
-  kfs_frame_t           sk_filterbank_frame;
-  kfs_power_channels_t  sk_filterbank_power;
-  kfs_record_ctrl_t     integrator_dma_ctrl;
-  kfs_dump_data_t       integrator_dma_data;
-  kfs_header_t          integrator_dma_header;
-  logic                 integrator_busy;
-  kfs_record_ctrl_t     filterbank_dma_ctrl;
-  logic [AXI_DATA_W-1:0] filterbank_dma_data;
-  kfs_header_t          filterbank_dma_header;
-  logic                 filterbank_busy;
+  kfs_frame_t                                       ingress_pfb_frame;
+  kfs_sample_lanes_t                                ingress_pfb_x;
+  kfs_sample_lanes_t                                ingress_pfb_y;
+  kfs_frame_t                                       pfb_fft_frame;
+  kfs_complex_lanes_t                               pfb_fft_data;
+  kfs_frame_t                                       fft_separate_frame;
+  kfs_complex_lanes_t                               fft_separate_data;
+  kfs_frame_t                                       separate_stokes_frame;
+  kfs_channels_t                                    separate_stokes_x;
+  kfs_channels_t                                    separate_stokes_y;
+  kfs_frame_t                                       stokes_sk_frame;
+  kfs_stokes_channels_t                             stokes_sk_data;
+  kfs_release_t                                     sk_integrator_release;
+  kfs_frame_t                                       sk_filterbank_frame;
+  kfs_power_channels_t                              sk_filterbank_power;
+  kfs_record_ctrl_t                                 integrator_dma_ctrl;
+  kfs_dump_data_t                                   integrator_dma_data;
+  kfs_header_t                                      integrator_dma_header;
+  logic                                             integrator_busy;
+  kfs_record_ctrl_t                                 filterbank_dma_ctrl;
+  logic                 [     AXI_DATA_W-1:0]       filterbank_dma_data;
+  kfs_header_t                                      filterbank_dma_header;
+  logic                                             filterbank_busy;
 
   // The chain is busy while any frame or record is still in flight
   assign chain_busy = ingress_pfb_frame.valid | pfb_fft_frame.valid | fft_separate_frame.valid

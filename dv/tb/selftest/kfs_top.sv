@@ -104,9 +104,9 @@ module kfs_top
   assign separate_stokes_y     = '0;
 
   // Event wires the interrupt check reads, quiet because the stand-in never interrupts
-  logic [RINGS-1:0] dma_ctrl_published_event;
-  logic             dma_ctrl_axi_error_event;
-  logic [RINGS-1:0] dma_ctrl_dropped_event;
+  logic [         RINGS-1:0] dma_ctrl_published_event;
+  logic                      dma_ctrl_axi_error_event;
+  logic [         RINGS-1:0] dma_ctrl_dropped_event;
   logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
   assign dma_ctrl_published_event = '0;
   assign dma_ctrl_axi_error_event = 1'b0;

@@ -238,8 +238,8 @@ module tb_kfs_ctrl;
 
   // Filterbank stub follows each frame's count PIPE_LATENCY cycles later
   bit          fb_follow = 1'b1;
-  int          fb_due_cycle     [$];
-  logic [15:0] fb_due_count     [$];
+  int          fb_due_cycle                                                 [$];
+  logic [15:0] fb_due_count                                                 [$];
   logic [15:0] fb_count = '0;
   int          drain_left = 0;
   logic        fb_pending_q = 1'b0;  // queue not empty, updated like a flop
@@ -259,7 +259,7 @@ module tb_kfs_ctrl;
       fb_due_cycle.delete();
       fb_due_count.delete();
       fb_pending_q <= 1'b0;
-      drain_left <= 0;
+      drain_left   <= 0;
     end else begin
       if (drain_left != 0) drain_left <= drain_left - 1;
       if (fb_due_cycle.size() != 0 && fb_due_cycle[0] <= cycle) begin

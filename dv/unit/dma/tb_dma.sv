@@ -479,8 +479,9 @@ module tb_dma;
           bvalid <= 1'b1;
           bresp  <= b_queue[0].resp;
         end
-      end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle && !b_stalled(cycle))
-      begin
+      end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle && !b_stalled(
+              cycle
+          )) begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
       end
