@@ -109,14 +109,17 @@ Unit                Cells    Slack   Input   Output  Worst path
 ``kfs_ctrl``        10,689   49      159     49      ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
 ``kfs_filterbank``  59,716   318     622     911     ``r3_ctx`` to ``u_pack.s1_low``
+``kfs_pfb``         96,317   634     969     1,104   ``coef_far_q`` to the tap product register ``high_q``
+``kfs_separate``    33,926   384     384     1,189   ``fft_separate_frame.frame_start`` to the held status register
+``kfs_stokes``      67,244   107     906     1,189   stage 1 registers to one partial product of stage 2
+``kfs_sk``          126,432  116     367     1,189   ``params_q`` (s2_shift) to ``yy_term_s4``, S2 term rounding
+``kfs_integrator``  45,360   340     1,142   1,028   ``release_data_q`` to the header output
 ==================  =======  ======  ======  ======  ============================================================
 
-``kfs_pfb``, ``kfs_separate``, ``kfs_stokes``, ``kfs_sk`` and
-``kfs_integrator`` have not been timed with the new RAM wrappers yet. The run
-of ``kfs_separate`` was stopped to give the smaller units the machine. Their
-last figures, from before the wrappers registered their ports, were 654, 542,
-107, 98 and 329 ps, and the wrappers only add registers at the RAM
-ports, but these are not results of the current RTL.
+Every unit meets the margin. The rows of ``kfs_ingress``, ``kfs_twiddle`` and
+``kfs_filterbank`` were measured on the RTL as the RAM wrappers took their
+three-cycle latency, and the other rows on the final RTL, each after the last
+change to its own unit.
 
 ``kfs_dma`` meets the margin by 3 ps. The worst path runs from the
 written-word count of the ring 1 ingest (``written_q``) through the length
@@ -155,13 +158,15 @@ cycle, with the margin counted once, when the output slack of the sender and
 the input slack of the receiver add up to at least 521 ps. For
 ``chain_busy`` the two gate levels (about 50 ps) come on top.
 
-With the figures above the check holds for every path into ``kfs_dma``
-(input slack 529 ps), out of ``kfs_filterbank`` (911 ps) and for the paths into and out of ``kfs_fft`` (675 ps
-and 1,187 ps). It fails for every path that starts or ends in ``kfs_ctrl``,
-whose port slacks are negative, including ``chain_busy``, and for the
-ingress paths, which have 198 ps at each side and would need 323 ps at the
-control or PFB side. The pairs that involve the units not yet timed are not
-checked.
+With the figures above the check holds for every link of the signal chain,
+from the ingress to the DMA, because every sender has at least 911 ps of
+output slack and every receiver at least 367 ps of input slack. The ingress
+to PFB link has 198 + 969 ps. The check is not shown for the links between
+``kfs_ctrl`` and the other units, and between ``kfs_ingress`` and
+``kfs_ctrl``. The worst port slacks of ``kfs_ctrl`` (159 ps in, 49 ps out)
+and of ``kfs_ingress`` (198 ps each way) are below 521 ps together, and the
+script reports only the worst port of each side, not which neighbour it
+faces, so these links need a per-port report or a top-level timing run.
 
 Not measured
 ------------
