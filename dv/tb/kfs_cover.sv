@@ -198,7 +198,7 @@ bind kfs_top kfs_cover u_cover (
                          || (filterbank_ctrl_table_rsp.done && filterbank_ctrl_table_rsp.error)),
     .irq(irq),
     .zero_filled_event(ingress_ctrl_zero_filled_event),
-    .histogram_forward(|u_ingress.u_histogram.data_forward_q),
+    .histogram_forward(|u_ingress.u_histogram.stage_forward_q),
     .fft_overflow(fft_ctrl_overflow),
     .stokes_saturation(stokes_ctrl_saturation_event),
     .release_beat(sk_integrator_release),
