@@ -144,13 +144,27 @@ nominal capacity of the stand-in macros that hold them.
      - 4,529.3
      - 688.0
      - 226
+   * - ``kfs_pfb``
+     - 11,010,048
+     - 11,010,048
+     - 96 fakeram7_256x256, 576 fakeram7_256x32
+     - 15,694.1
+     - 462,316.1
+     - 534
    * - ``kfs_fft``
      - 4,673,664
-     - failed
+     - not finished
      -
      -
      -
-     - 103
+     -
+   * - ``kfs_separate``
+     - 4,718,592
+     - 5,111,808
+     - 64 fakeram7_2048x39
+     - 5,974.3
+     - 214,646.8
+     - 122
    * - ``kfs_stokes``
      - 0
      - 0
@@ -194,22 +208,23 @@ nominal capacity of the stand-in macros that hold them.
      - 0
      - 162
 
-``kfs_pfb`` and ``kfs_separate`` have not been synthesized with the new
-wrappers yet, so ``make synth`` has not
-completed on the current tree and its SRAM total is not checked. Their
-logical bits do not change with the wrappers. The wrappers remove 4,032
-logical bits from ``kfs_fft`` (one 576-bit word from each of its seven RAM
-delay lines), so the total of the last complete run, 43,819,072 bits, becomes
-43,815,040 bits against the limit of 44,000,000.
+The ``kfs_pfb`` and ``kfs_separate`` rows are from a later run of those two
+units on the final RTL, and the ``kfs_ctrl``, ``kfs_dma`` and ``kfs_ingress``
+rows are from before their last timing and diode changes, which add or move
+a few registers only. The synthesis of ``kfs_fft`` at full size passes the
+flow's memory check and generic synthesis, but its final cell mapping (about
+630,000 cells) did not finish within the run's time limit, so ``make synth``
+does not yet exit zero. Logical bits come from the elaborated hierarchy of
+every unit, and their total is 43,815,040 bits against the limit of
+44,000,000.
 
 Notes on the figures:
 
-- ``kfs_fft`` stops at the flow's memory check. The flop rings of
-  ``rtl/fft/kfs_fft_delay.sv`` line 95 hold 63, 31 and 15 words of 288 bits
-  in stages 7 to 9, and Yosys turns the 13 coarse twiddle tables of
-  ``rtl/fft/kfs_twiddle_table.sv`` lines 671 to 802 into ROMs of 256 x 35
-  bits. All of them are over 4,096 bits. Its logical bits come from the
-  hierarchy alone.
+- ``kfs_fft`` keeps its delay lines of fewer than 128 words (16 to 64 words
+  of 288 bits) as shift chains in one packed vector and each twiddle table as
+  one constant per entry bit. Flop rings and case tables of those sizes
+  become memories over 4,096 bits, which the flow's memory check refuses. The
+  largest memory that Yosys collects in the unit is 1,152 bits.
 - ``kfs_sk`` now passes, because its packed pipeline copy ``old_q`` stays in
   flops. Its 8-bit mask RAM of 8,192 words takes 128 fakeram7_64x21, which
   hold 172,032 bits for 65,536, because no stand-in shape is narrower.
@@ -223,8 +238,13 @@ Notes on the figures:
 - With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
   capacity and count now go to fakeram7_256x32, with half the rows. This moves
   the FFT's RAM delay lines and the integrator RAM (1,152 macros, as before)
-  to that shape. The reorder
-  buffer of ``kfs_separate`` keeps fakeregfile_32x46.
+  to that shape.
+- The reorder buffer of ``kfs_separate`` is 64 single-port banks of 2,048
+  words of 36 bits, and each bank is exactly one fakeram7_2048x39. Every
+  fakeram7 shape has the same Liberty area per bit (0.042 µm²), so the macro
+  area follows the macro bits, and 2048x39 leaves the fewest bits unused on a
+  36-bit word. The two-port buffer it replaces took 4,096 fakeregfile_32x46
+  (6,029,312 macro bits, 337,563.6 µm² of macro area, 30,206.5 µm² of cells).
 - Macro area dominates every unit with memory. The fakeram figures are
   stand-ins and say nothing about the density of a real memory compiler.
 - Wall times are for one unit at a time beside a timing run on a shared
