@@ -93,32 +93,34 @@ past the table at power-up.
 Results
 -------
 
-The run on the present tests gives:
+The run of ``make coverage`` in ``make ci`` on the present tests gives:
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
-common      22/22 (100.0%)      14/14 (100.0%)
-ctrl        474/480 (98.8%)     190/193 (98.4%)
-dma         492/493 (99.8%)     212/215 (98.6%)
-fft         1299/1300 (99.9%)   989/990 (99.9%)
-filterbank  375/375 (100.0%)    120/122 (98.4%)
-ingress     587/649 (90.4%)     315/380 (82.9%)
-integrator  136/136 (100.0%)    32/32 (100.0%)
+common      95/98 (96.9%)       27/30 (90.0%)
+ctrl        487/493 (98.8%)     206/209 (98.6%)
+dma         485/486 (99.8%)     212/215 (98.6%)
+fft         332/336 (98.8%)     106/106 (100.0%)
+filterbank  384/384 (100.0%)    123/125 (98.4%)
+ingress     602/646 (93.2%)     335/382 (87.7%)
+integrator  138/138 (100.0%)    34/34 (100.0%)
 pfb         161/161 (100.0%)    36/36 (100.0%)
-separate    181/181 (100.0%)    47/47 (100.0%)
-sk          328/328 (100.0%)    90/90 (100.0%)
+separate    164/164 (100.0%)    51/51 (100.0%)
+sk          329/329 (100.0%)    92/92 (100.0%)
 stokes      132/133 (99.2%)     33/34 (97.1%)
-**total**   4187/4258 (98.3%)   2078/2153 (96.5%)
+**total**   3309/3368 (98.2%)   1255/1314 (95.5%)
 ==========  ==================  ==================
 
-The two generated constant tables (``kfs_twiddle_table``,
-``kfs_ingress_sine_table``) hold 52% of the branch points. Without them the
-hand-written RTL reaches 3105/3113 lines (99.7%) and 1021/1033 branches (98.8%).
+The twiddle tables are now one constant per entry bit, so they hold far fewer
+points than before. Without the two generated constant tables
+(``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
+reaches 3088/3099 lines (99.6%) and 1043/1058 branches (98.6%).
 
-Both totals pass the 90% mark, and ``make coverage`` passes. Ten cover points
-are reached only in unit tests. They are listed with their reasons in
-``dv/coverage/known_missed.txt``, reported as known and not counted as misses
+Both totals pass the 90% mark, and ``make coverage`` passes. One cover point,
+``filterbank_record_aborted``, is reached only in the filterbank unit test,
+because no top-level stimulus can reach it. It is listed with its reason in
+``dv/coverage/known_missed.txt``, reported as known and not counted as a miss
 (see Cover points below).
 
 Gaps
@@ -135,10 +137,16 @@ The least-covered files, and the tests that would reach them:
      - Branches
      - Missing, and what would reach it
    * - ``kfs_ingress_sine_table``
-     - 196/258 (76%)
-     - 194/256 (76%)
-     - 62 table entries that the test tones never visit. A tone whose step
+     - 214/258 (83%)
+     - 212/256 (83%)
+     - 44 table entries that the test tones never visit. A tone whose step
        walks every quarter-wave index would reach them.
+   * - ``kfs_ram_sp`` and ``kfs_ram_1r1w``
+     - 90/93 (97%)
+     - 25/28 (89%)
+     - The row select of a tiling with more than one macro row, inside a
+       function that runs only at elaboration in the macro build, so its
+       statements are never executed in simulation.
    * - ``kfs_ingress_source``
      - 98/98 (100%)
      - 18/20 (90%)

@@ -71,10 +71,11 @@ Other targets run outside CI because they take long.
 | `make model` | the target measurements on the reference model at 2^17 |
 | `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, SRAM bits and cell area (about 30 minutes) |
 | `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin |
+| `make pnr` | layout of each piece of `PNR_PIECES` (unit and `LOG2_POINTS`) with the stock OpenROAD flow, then the sign-off check of `syn/pnr_check.py` |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, and the OpenROAD flow scripts for `make synth`
-and `make timing`. `.ci/run` installs the Python packages.
+Python 3 with NumPy and SciPy, Verible, Icarus Verilog for the netlist check,
+and the OpenROAD flow scripts for `make synth`, `make timing` and `make pnr`. `.ci/run` installs the Python packages.
 
 ## Verification
 
@@ -91,37 +92,75 @@ initial state on fixed seeds.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Per-spectrum power error, white noise 20 LSB rms, worst spectrum | below -60 dB | -67.9 dB | `make targets` |
-| Two-tone case, weak channel against float64 after 64 spectra | within 0.2 dB | +0.067 dB | `make targets` |
-| X-only white noise, Y against X at the separation output | 80 dB down | 80.1 dB | `make targets` |
+| Per-spectrum power error, white noise 20 LSB rms, worst spectrum, 2^17 | below -60 dB | -67.9 dB | `make targets` |
+| Two-tone case, weak channel against float64 after 64 spectra, 2^17 | within 0.2 dB | +0.067 dB | `make targets` |
+| X-only white noise, Y against X at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone, Y in the tone channel (model) | 80 dB down | 86.9 dB | `make model` |
-| SK flagged fraction on Gaussian noise, false-alarm rate 0.01 | within 25% | 0.0097 | `make targets` |
-| Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, 40% ready low, responses up to 768 cycles late), 2^10 | none | none | `make test` (`full_rate`) |
-| Top-level runs passing (28 scenarios matched record for record, pin by pin and counter by counter with the model, and the reset probe), 2^10 | all | 8 of 29, 21 known issues | `make test` |
+| SK flagged fraction on Gaussian noise, false-alarm rate 0.01, 2^17 | within 25% | 0.0097 | `make targets` |
+| Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, AWREADY and WREADY low 40% of cycles, responses up to 768 cycles late), 2^17 | none | none (4 of 4 ring 0 and 334 of 334 ring 1 records matched, both drop counters 0, 32 bursts outstanding at peak) | `make targets` (`full_rate_full_size`) |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
-| On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits (last complete run 43,819,072, less 4,032 bits of FFT delay RAM) | `make synth` |
-| RTL line and branch coverage, 2^10 suite | 90% | 98.3% lines, 96.5% branches | `make coverage` |
-| Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
+| Top-level runs passing (39 scenarios and the reset probe, matched record for record, pin by pin and counter by counter with the model), 2^10 | all | TOPLEVEL | `make coverage` |
+| On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
+| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +3 ps (`kfs_dma`) to +634 ps, every unit | `make timing` |
+| RTL line and branch coverage, 2^10 suite | 90% | COVERAGE | `make coverage` |
+| Planted faults caught | all but equivalents | MUTANTS | `make mutants` |
+| Layout of `kfs_ctrl` at `LOG2_POINTS`=10 | routed, no DRC, no negative slack at both corners | 14,856 cells, DRC 0, setup +73.3 ps (slow) and +588.2 ps (fast), hold +24.4 ps and +36.4 ps | `make pnr` |
 
-`doc/synthesis.rst` gives the bits, macros and cell area per unit, and
-`doc/timing.rst` the worst slack per unit. The
-reduced size for `make pnr` is not chosen yet, because `make pnr` is not built.
+The `make targets` figures come from one run on the RTL before the last timing
+changes of the control unit, the DMA ingest and the FFT multiplier. Those
+changes keep every port cycle and result, which the unit tests, the top-level
+suite and an equivalence check of the DMA ingest show.
+
+`doc/synthesis.rst` gives the bits, macros and cell area per unit,
+`doc/timing.rst` the slack per unit and the check of paths between units, and
+`doc/formal.rst` the proofs.
+
+## Layout
+
+`make pnr` lays out one unit at a time at `LOG2_POINTS`=10, from
+`syn/config.mk` and `syn/constraint.sdc`, and `syn/pnr_check.py` fails the
+piece unless every net is routed, the router reports no DRC violation, setup
+and hold slack are not negative at the slow (WC) and fast (BC) corners with
+extracted parasitics, and every port has its own minimum and maximum delay in
+the written SDC. We use the smallest size because the flow routes about
+30,000 cells an hour here and 60,000 cells need about 18 GB. `kfs_ctrl` is the
+only piece laid out so far, on the RTL before its setup-phase APB decode. The
+routed netlist leaves reset with every control output known when started from
+X in Icarus (`syn/netlist_xcheck`).
 
 ## Known issues
 
-- `make pnr` is not built, and no layout has been run.
-- Full-rate throughput without drops is shown at 2^10 in the top-level suite
-  and at 2^14 in the DMA unit test, not at 2^17.
-- The DMA's outstanding-write tracking and the bus side of record atomicity
-  (a publication only on an OKAY answer to a record's last burst, none after
-  an error until recovery) are proved unbounded with a free AXI slave. The
-  slot side (a publication takes the right record, whose every word was
-  written) is checked formally only within 28 cycles of reset, where no record
-  is published, and otherwise by its assertions in simulation.
-- Verible cannot parse `rtl/common/kfs_ram_sp.sv` and
-  `rtl/common/kfs_ram_1r1w.sv`, because an `ifdef` there separates a generate
-  `if` from its `else`, so `make lint` fails on both files.
-- One cover point is reached only in unit tests, not at the top level
-  (`dv/coverage/known_missed.txt` lists them with their reasons).
+- Only `kfs_ctrl` has been laid out, and on the RTL before its last timing
+  change. `kfs_ingress` (about 27,000 cells) is in `PNR_PIECES` but not run.
+  Every other unit is over 40,000 cells even at `LOG2_POINTS`=10 (the FFT
+  about 470,000 with flop delay lines) and needs layout by submodules, which
+  is not built.
+- No synthesized netlist has passed a top-level test. The netlist check from X
+  has run on the `kfs_ctrl` layout only, because no netlist of `kfs_top`
+  exists.
+- `make synth` does not exit zero, because the final cell mapping of `kfs_fft`
+  at full size (about 630,000 cells) did not finish within the run's time
+  limit. Its memory check and generic synthesis pass.
+- `kfs_dma` meets the timing margin by only 3 ps, and the paths between
+  `kfs_ctrl` and the other units, and between `kfs_ingress` and `kfs_ctrl`,
+  are not shown to fit by the budget check of `doc/timing.rst`. Hold and the
+  fast corner are checked only by the layout.
+- The DMA's slot rule (a publication takes the right record, whose every word
+  was written) is proved only to depth 28, where no record is published yet.
+  The write master's outstanding-write tracking and the bus side of record
+  atomicity are proved unbounded.
+- A table answer that arrives after the 64-cycle timeout, during the next
+  access to the same unit, would be taken as that access's answer, because
+  table requests carry no tag. The units answer within a few cycles.
+- The cover point `filterbank_record_aborted` is reached only in the
+  filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
+- The reference model accepts a shadow write and a second ARM while a commit
+  is pending during a run, and a second ARM replaces a pending commit while
+  stopped, where the specification refuses both. No case depends on it.
+- The specification leaves open what the DMA does with a write response that
+  has no burst outstanding, what happens when RINGr_IRQ_COUNT or IRQ_TIMEOUT
+  is written while a count is pending, and whether a locked PPS checker ever
+  relocks after a phase jump (it does not). The testbench avoids the first
+  two.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
