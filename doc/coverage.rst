@@ -144,9 +144,10 @@ The least-covered files, and the tests that would reach them:
    * - ``kfs_ram_sp`` and ``kfs_ram_1r1w``
      - 90/93 (97%)
      - 25/28 (89%)
-     - The row select of a tiling with more than one macro row, inside a
-       function that runs only at elaboration in the macro build, so its
-       statements are never executed in simulation.
+     - The body of the row-select function ``row_of``. The macro build of
+       the RAM wrapper test calls it on every access, but only from port
+       connections, and the merged data show no hit on its lines. We have
+       not found out why.
    * - ``kfs_ingress_source``
      - 98/98 (100%)
      - 18/20 (90%)
