@@ -99,11 +99,11 @@ initial state on fixed seeds.
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01, 2^17 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, AWREADY and WREADY low 40% of cycles, responses up to 768 cycles late), 2^17 | none | none (4 of 4 ring 0 and 334 of 334 ring 1 records matched, both drop counters 0, 32 bursts outstanding at peak) | `make targets` (`full_rate_full_size`) |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
-| Top-level runs passing (39 scenarios and the reset probe, matched record for record, pin by pin and counter by counter with the model), 2^10 | all | TOPLEVEL | `make coverage` |
+| Top-level runs passing (38 scenarios and the reset probe, matched record for record, pin by pin and counter by counter with the model), 2^10 | all | 39 of 39 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
 | Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +3 ps (`kfs_dma`) to +634 ps, every unit | `make timing` |
-| RTL line and branch coverage, 2^10 suite | 90% | COVERAGE | `make coverage` |
-| Planted faults caught | all but equivalents | MUTANTS | `make mutants` |
+| RTL line and branch coverage, 2^10 suite | 90% | 98.2% lines, 95.5% branches | `make coverage` |
+| Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Layout of `kfs_ctrl` at `LOG2_POINTS`=10 | routed, no DRC, no negative slack at both corners | 14,856 cells, DRC 0, setup +73.3 ps (slow) and +588.2 ps (fast), hold +24.4 ps and +36.4 ps | `make pnr` |
 
 The `make targets` figures come from one run on the RTL before the last timing
