@@ -67,9 +67,9 @@ Other targets run outside CI because they take long.
 
 | Target | What it runs |
 |---|---|
-| `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL (about 20 minutes) |
+| `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL, full rate included (about 50 minutes) |
 | `make model` | the target measurements on the reference model at 2^17 |
-| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, SRAM bits and cell area (about 30 minutes) |
+| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, SRAM bits and cell area (hours, most of it in the FFT) |
 | `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin |
 | `make pnr` | layout of each piece of `PNR_PIECES` (unit and `LOG2_POINTS`) with the stock OpenROAD flow, then the sign-off check of `syn/pnr_check.py` |
 
