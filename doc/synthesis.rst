@@ -213,8 +213,9 @@ units on the final RTL, and the ``kfs_ctrl``, ``kfs_dma`` and ``kfs_ingress``
 rows are from before their last timing and diode changes, which add or move
 a few registers only. The synthesis of ``kfs_fft`` at full size passes the
 flow's memory check and generic synthesis, but its final cell mapping (about
-630,000 cells) did not finish within the run's time limit, so ``make synth``
-does not yet exit zero. Logical bits come from the elaborated hierarchy of
+630,000 cells) did not finish in two runs, the longer one stopped by its limit
+of 5,400 seconds (``KFS_SYNTH_TIMEOUT``), so ``make synth`` does not yet exit
+zero. Logical bits come from the elaborated hierarchy of
 every unit, and their total is 43,815,040 bits against the limit of
 44,000,000.
 

@@ -139,8 +139,9 @@ X in Icarus (`syn/netlist_xcheck`).
   has run on the `kfs_ctrl` layout only, because no netlist of `kfs_top`
   exists.
 - `make synth` does not exit zero, because the final cell mapping of `kfs_fft`
-  at full size (about 630,000 cells) did not finish within the run's time
-  limit. Its memory check and generic synthesis pass.
+  at full size (about 630,000 cells) did not finish in two runs, the longer
+  one stopped by its 90-minute limit. Its memory check and generic synthesis
+  pass, and `make timing` maps and times the same unit.
 - `kfs_dma` meets the timing margin by only 3 ps, and the paths between
   `kfs_ctrl` and the other units, and between `kfs_ingress` and `kfs_ctrl`,
   are not shown to fit by the budget check of `doc/timing.rst`. Hold and the
