@@ -131,10 +131,11 @@ X in Icarus (`syn/netlist_xcheck`).
 ## Known issues
 
 - Only `kfs_ctrl` has been laid out, and on the RTL before its last timing
-  change. `kfs_ingress` (about 27,000 cells) is in `PNR_PIECES` but not run.
-  Every other unit is over 40,000 cells even at `LOG2_POINTS`=10 (the FFT
-  about 470,000 with flop delay lines) and needs layout by submodules, which
-  is not built.
+  change. `kfs_ingress` is in `PNR_PIECES` but not run. The other units have
+  34,000 (`kfs_separate`) to 632,000 (`kfs_fft`) cells in `make timing` at
+  full size, and at `LOG2_POINTS`=10 their smaller RAMs turn into flops (the
+  FFT then has about 470,000 cells), so most of them need layout by
+  submodules, which is not built.
 - No synthesized netlist has passed a top-level test. The netlist check from X
   has run on the `kfs_ctrl` layout only, because no netlist of `kfs_top`
   exists.
