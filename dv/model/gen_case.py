@@ -5,7 +5,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from kfs_model import adc, chain, scenario  # noqa: E402
+from kfs_model import adc, chain, control, scenario  # noqa: E402
+from kfs_model.common import Sizes  # noqa: E402
 
 
 def write_apb(path, timeline):
@@ -80,6 +81,9 @@ def main():
     with open(os.path.join(args.outdir, 'expected_diode.txt'), 'w') as f:
         f.write('until %d\n' % result.cycles)
         f.write(''.join('%d %d %d %d\n' % item for item in result.diode))
+    with open(os.path.join(args.outdir, 'expected_irq.txt'), 'w') as f:
+        f.write(''.join(line + '\n' for line in control.expected_irq(
+            result.plan, Sizes(case['log2_points']))))
     print('%s: %d cycles, ring 0 %d records, ring 1 %d records' % (
         args.name, result.cycles, len(result.records[0]), len(result.records[1])))
 

@@ -1041,10 +1041,11 @@ package kfs_tb_pkg;
 
   // INTERRUPT PIN CHECK
   // Predicts IRQ_STATUS from the events and the APB accesses, with its own PPS
-  // checker on the pin and the coalescing rule on the publication events. A
-  // ring request is only known to land within a few cycles, and the commit and
-  // late-arm bits are not predicted, so while such a bit is enabled the pin is
-  // only checked where the known bits force it high.
+  // checker on the pin. The ring bits follow the DMA's requests, and each
+  // request must come within the coalescing bound of the publication events.
+  // COMMIT_DONE follows the completion rule of the commit on the take and the
+  // two config counts, inside the window the model gives for each commit, and
+  // LATE_ARM follows the ARM accesses that the model finds late.
   localparam int unsigned IRQ_BITS = 10;
   localparam int unsigned IRQ_RING0 = 0;
   localparam int unsigned IRQ_COMMIT_DONE = 2;
@@ -1055,24 +1056,35 @@ package kfs_tb_pkg;
   localparam int unsigned IRQ_AXI_ERROR = 7;
   localparam int unsigned IRQ_RECORD_DROPPED = 8;
   localparam int unsigned IRQ_FFT_OVERFLOW = 9;
-  localparam int REQUEST_LATE = 3;  // last cycle after the nominal ring request
+  localparam int REQUEST_LATE = 2;  // last cycle of a ring request after its condition
 
   typedef struct packed {
-    logic access;                    // APB access cycle
+    logic access;                        // APB access cycle
     logic             write;
     logic [15:0]      address;
     logic [31:0]      data;
     logic             error;
     logic [RINGS-1:0] published;
+    logic [RINGS-1:0] ring_irq;
     logic             axi_error;
     logic [RINGS-1:0] dropped;
     logic             fft_overflow;
     logic             pps;
+    logic             commit_taken;
+    logic [15:0]      ingress_count;
+    logic [15:0]      filterbank_count;
+    logic             chain_busy;
+    logic             ingress_running;
   } kfs_irq_inputs_t;
+
+  typedef struct {
+    longint take;
+    longint low;   // completion window, low > high when a reset ends the commit
+    longint high;
+  } kfs_expected_commit_t;
 
   class kfs_irq_checker;
     logic [IRQ_BITS-1:0] status;
-    logic [IRQ_BITS-1:0] unknown;
     logic [IRQ_BITS-1:0] enable;
 
     // Ring coalescing
@@ -1080,9 +1092,17 @@ package kfs_tb_pkg;
     longint irq_timeout[RINGS];
     longint count[RINGS];
     longint first[RINGS];
-    longint window_start[RINGS];
-    longint window_end[RINGS];
-    bit cleared_in_window[RINGS];
+    longint request_low[RINGS][$];
+    longint request_high[RINGS][$];
+
+    // Commit and late arm, from the model
+    kfs_expected_commit_t commits[$];
+    longint late_arms[$];
+    int unsigned next_commit = 0;
+    bit commit_open = 0;
+    longint commit_take;
+    logic [15:0] commit_count;
+    kfs_expected_commit_t commit_expected;
 
     // PPS checker
     longint period;
@@ -1095,13 +1115,15 @@ package kfs_tb_pkg;
     logic pps_2;
 
     longint requests[RINGS];
-    longint request_latency[REQUEST_LATE+1];  // pin rises by cycles after the nominal request
+    longint request_latency[REQUEST_LATE+1];  // requests by cycles after the condition
     longint rises = 0;
     longint checked = 0;
     longint mismatches = 0;
     longint pps_accepted = 0;
     longint pps_missing = 0;
     longint pps_doubled = 0;
+    longint commits_done = 0;
+    longint late_arms_seen = 0;
     logic irq_last = 1'b0;
 
     function new();
@@ -1110,18 +1132,61 @@ package kfs_tb_pkg;
       foreach (request_latency[i]) request_latency[i] = 0;
     endfunction
 
+    // expected_irq.txt: "commit <take> <low> <high>", "commit <take> reset" and
+    // "late_arm <access cycle>"
+    function bit load(string path);
+      int fd;
+      string line;
+      string words[$];
+      longint number[3];
+      kfs_expected_commit_t commit;
+      fd = $fopen(path, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        split_words(line, words);
+        if (words.size() == 0) continue;
+        if (words.size() == 2 && words[0] == "late_arm" && parse_number(words[1], number[0])) begin
+          late_arms.push_back(number[0]);
+        end else if (words.size() == 3 && words[0] == "commit" && words[2] == "reset"
+                     && parse_number(
+                words[1], number[0]
+            )) begin
+          commit.take = number[0];
+          commit.low  = 1;
+          commit.high = 0;
+          commits.push_back(commit);
+        end else if (words.size() == 4 && words[0] == "commit" && parse_number(
+                words[1], number[0]
+            ) && parse_number(
+                words[2], number[1]
+            ) && parse_number(
+                words[3], number[2]
+            )) begin
+          commit.take = number[0];
+          commit.low  = number[1];
+          commit.high = number[2];
+          commits.push_back(commit);
+        end else begin
+          tb_error($sformatf("%s: bad line: %s", path, trim(line)));
+        end
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
     function void reset();
-      status  = '0;
-      unknown = '0;
-      enable  = '0;
+      status = '0;
+      enable = '0;
       for (int r = 0; r < RINGS; r++) begin
         irq_count[r] = 1;
         irq_timeout[r] = 0;
         count[r] = 0;
-        window_start[r] = -1;
-        window_end[r] = -1;
-        cleared_in_window[r] = 0;
+        request_low[r].delete();
+        request_high[r].delete();
       end
+      commit_open = 0;
       period = 0;
       tolerance = 0;
       locked = 0;
@@ -1173,16 +1238,101 @@ package kfs_tb_pkg;
       return events;
     endfunction
 
-    function void open_window(int r, longint now);
-      requests[r]++;
-      count[r] = 0;
-      if (now + 1 <= window_end[r]) begin
-        window_end[r] = now + REQUEST_LATE;
-      end else begin
-        window_start[r] = now + 1;
-        window_end[r] = now + REQUEST_LATE;
-        cleared_in_window[r] = 0;
+    function void fail(string message);
+      mismatches++;
+      tb_error({"irq: ", message});
+    endfunction
+
+    // Ring requests: the DMA pulses dma_ctrl_irq within REQUEST_LATE cycles of
+    // the cycle in which the publication events reach the count or the timeout
+    function void ring_requests(longint now, kfs_irq_inputs_t in);
+      for (int r = 0; r < RINGS; r++) begin
+        if (in.published[r] === 1'b1) begin
+          if (count[r] == 0) first[r] = now;
+          count[r]++;
+        end
+        if (count[r] > 0 && (count[r] >= (irq_count[r] > 0 ? irq_count[r] : 1)
+                             || (irq_timeout[r] != 0 && now - first[r] >= irq_timeout[r]))) begin
+          requests[r]++;
+          count[r] = 0;
+          request_low[r].push_back(now);
+          request_high[r].push_back(now + REQUEST_LATE);
+        end
+        if (in.ring_irq[r] === 1'b1) begin
+          if (request_low[r].size() == 0 || now < request_low[r][0]) begin
+            fail($sformatf("ring %0d request in cycle %0d, none due by the coalescing rule", r, now
+                 ));
+          end else begin
+            request_latency[now-request_low[r][0]]++;
+            void'(request_low[r].pop_front());
+            void'(request_high[r].pop_front());
+          end
+        end
+        if (request_high[r].size() != 0 && request_high[r][0] < now) begin
+          fail($sformatf(
+               "ring %0d request due in cycles %0d to %0d never came",
+               r,
+               request_low[r][0],
+               request_high[r][0]
+               ));
+          void'(request_low[r].pop_front());
+          void'(request_high[r].pop_front());
+        end
       end
+    endfunction
+
+    // Commit completion: pending from the take until the filterbank count equals
+    // the count that the ingress shows one cycle after the take, or the chain is idle
+    function bit commit_done(longint now, kfs_irq_inputs_t in);
+      if (in.commit_taken === 1'b1) begin
+        if (commit_open) fail($sformatf("commit taken in cycle %0d while one is pending", now));
+        if (next_commit >= commits.size()) begin
+          fail($sformatf("commit taken in cycle %0d, the model takes none", now));
+          return 0;
+        end
+        commit_expected = commits[next_commit];
+        next_commit++;
+        if (commit_expected.take != now)
+          fail($sformatf(
+               "commit taken in cycle %0d, the model takes it in cycle %0d",
+               now,
+               commit_expected.take
+               ));
+        commit_open = 1;
+        commit_take = now;
+        return 0;
+      end
+      if (!commit_open || now < commit_take + 1) return 0;
+      if (now == commit_take + 1) commit_count = in.ingress_count;
+      if (in.filterbank_count != commit_count && !(in.chain_busy === 1'b0
+                                                   && in.ingress_running === 1'b0))
+        return 0;
+      commit_open = 0;
+      commits_done++;
+      if (commit_expected.low > commit_expected.high)
+        fail($sformatf("commit completed in cycle %0d, the model has it ended by a reset", now));
+      else if (now < commit_expected.low || now > commit_expected.high)
+        fail($sformatf(
+             "commit completed in cycle %0d, the model gives cycles %0d to %0d",
+             now,
+             commit_expected.low,
+             commit_expected.high
+             ));
+      return 1;
+    endfunction
+
+    function bit late_arm(longint now, kfs_irq_inputs_t in);
+      if (!(in.access && in.write && !in.error && in.address == 16'h0008
+            && in.data[3:0] == 4'b1000))
+        return 0;
+      foreach (late_arms[i]) begin
+        if (late_arms[i] == now) begin
+          late_arms.delete(i);
+          late_arms_seen++;
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     // Status and enable of cycle now+1 from the inputs of cycle now
@@ -1190,6 +1340,10 @@ package kfs_tb_pkg;
       logic [IRQ_BITS-1:0] events = '0;
       logic [2:0] pps;
       pps = pps_events(now, in.pps);
+      ring_requests(now, in);
+      for (int r = 0; r < RINGS; r++) events[IRQ_RING0+r] = in.ring_irq[r] === 1'b1;
+      events[IRQ_COMMIT_DONE] = commit_done(now, in);
+      events[IRQ_LATE_ARM] = late_arm(now, in);
       events[IRQ_PPS_ACCEPTED] = pps[0];
       events[IRQ_PPS_DOUBLED] = pps[1];
       events[IRQ_PPS_MISSING] = pps[2];
@@ -1200,37 +1354,10 @@ package kfs_tb_pkg;
       if (pps[1]) pps_doubled++;
       if (pps[2]) pps_missing++;
 
-      // Coalescing
-      for (int r = 0; r < RINGS; r++) begin
-        if (in.published[r] === 1'b1) begin
-          if (count[r] == 0) first[r] = now;
-          count[r]++;
-        end
-        if (count[r] > 0 && (count[r] >= (irq_count[r] > 0 ? irq_count[r] : 1)
-                             || (irq_timeout[r] != 0 && now - first[r] >= irq_timeout[r])))
-          open_window(r, now);
-        // the request has landed, unless a clear met it
-        if (window_end[r] == now) begin
-          status[IRQ_RING0+r]  = !cleared_in_window[r];
-          unknown[IRQ_RING0+r] = cleared_in_window[r];
-        end
-      end
-
       // APB accesses
       if (in.access && in.write && !in.error) begin
         case (in.address)
-          16'h0020: begin
-            for (int b = 0; b < IRQ_BITS; b++)
-            if (in.data[b]) begin
-              status[b] = 1'b0;
-              if (b < RINGS && now + 1 >= window_start[b] && now + 1 <= window_end[b]) begin
-                cleared_in_window[b] = 1;
-                unknown[b] = 1;
-              end else if (b != IRQ_COMMIT_DONE && b != IRQ_LATE_ARM) begin
-                unknown[b] = 0;
-              end
-            end
-          end
+          16'h0020: status &= ~in.data[IRQ_BITS-1:0];
           16'h0024: enable = in.data[IRQ_BITS-1:0];
           16'h0318: irq_count[0] = longint'(in.data[15:0]);
           16'h031C: irq_timeout[0] = longint'(in.data);
@@ -1248,65 +1375,46 @@ package kfs_tb_pkg;
       end
       // an event wins over a clear in the same cycle
       status |= events;
-      unknown[IRQ_COMMIT_DONE] = 1'b1;
-      unknown[IRQ_LATE_ARM] = 1'b1;
-    endfunction
-
-    function void fail(string message);
-      mismatches++;
-      tb_error({"irq: ", message});
     endfunction
 
     // Pin in cycle now against the prediction made in cycle now-1
     function void check(longint now, logic pin);
-      logic [IRQ_BITS-1:0] open = '0;
-      logic [IRQ_BITS-1:0] known_high;
-      logic [IRQ_BITS-1:0] doubtful;
-      for (int r = 0; r < RINGS; r++)
-      if (now >= window_start[r] && now <= window_end[r]) open[IRQ_RING0+r] = 1'b1;
-      known_high = status & ~unknown & ~open & enable;
-      doubtful   = (unknown | open) & enable;
-      if (pin === 1'b1 && irq_last !== 1'b1) begin
-        rises++;
-        for (int r = 0; r < RINGS; r++)
-        if (open[IRQ_RING0+r] && enable[IRQ_RING0+r] && known_high == 0) begin
-          request_latency[now-window_start[r]+1]++;
-          break;
-        end
-      end
+      logic expected = |(status & enable);
+      if (pin === 1'b1 && irq_last !== 1'b1) rises++;
       irq_last = pin;
-      if (pin !== 1'b0 && pin !== 1'b1) begin
-        fail($sformatf("unknown value %b in cycle %0d", pin, now));
-        return;
-      end
-      if (known_high != 0) begin
-        checked++;
-        if (pin !== 1'b1)
-          fail($sformatf(
-               "low in cycle %0d, status bits 0x%03h are set and enabled (enable 0x%03h)",
-               now,
-               known_high,
-               enable
-               ));
-      end else if (doubtful == 0) begin
-        checked++;
-        if (pin !== 1'b0)
-          fail($sformatf(
-               "high in cycle %0d, no enabled status bit is set (status 0x%03h, enable 0x%03h)",
-               now,
-               status,
-               enable
-               ));
-      end
+      checked++;
+      if (pin !== expected)
+        fail($sformatf(
+             "%b in cycle %0d, expected %b (status 0x%03h, enable 0x%03h)",
+             pin,
+             now,
+             expected,
+             status,
+             enable
+             ));
     endfunction
 
-    function void final_check();
+    function void final_check(longint now);
+      for (int i = next_commit; i < commits.size(); i++)
+      if (commits[i].take < now)
+        fail($sformatf("the model takes a commit in cycle %0d, never seen", commits[i].take));
+      if (commit_open && commit_expected.low <= commit_expected.high && commit_expected.high < now)
+        fail($sformatf(
+             "commit taken in cycle %0d never completed, the model gives cycles %0d to %0d",
+             commit_take,
+             commit_expected.low,
+             commit_expected.high
+             ));
+      foreach (late_arms[i])
+      if (late_arms[i] < now)
+        fail($sformatf("no late ARM access in cycle %0d, where the model has one", late_arms[i]));
       $display("irq: %0d rises, %0d cycles checked, %0d mismatches, ring requests %0d and %0d",
                rises, checked, mismatches, requests[0], requests[1]);
       $display("irq: PPS accepted %0d, missing %0d, doubled %0d", pps_accepted, pps_missing,
                pps_doubled);
-      $display("irq: rises on a ring request 1, 2 and 3 cycles after it: %0d, %0d, %0d",
-               request_latency[1], request_latency[2], request_latency[3]);
+      $display("irq: commits completed %0d, late arms %0d", commits_done, late_arms_seen);
+      $display("irq: ring requests 0, 1 and 2 cycles after their condition: %0d, %0d, %0d",
+               request_latency[0], request_latency[1], request_latency[2]);
     endfunction
   endclass
 

@@ -503,6 +503,12 @@ module kfs_tb_top
         irq_inputs.data = apb_if.pwdata;
         irq_inputs.error = apb_if.pslverr === 1'b1;
         irq_inputs.published = dut.dma_ctrl_published_event;
+        irq_inputs.ring_irq = dut.dma_ctrl_irq;
+        irq_inputs.commit_taken = dut.ingress_ctrl_commit_taken;
+        irq_inputs.ingress_count = dut.ingress_ctrl_config_count;
+        irq_inputs.filterbank_count = dut.filterbank_ctrl_config_count;
+        irq_inputs.chain_busy = dut.chain_busy;
+        irq_inputs.ingress_running = dut.ingress_ctrl_running;
         irq_inputs.axi_error = dut.dma_ctrl_axi_error_event;
         irq_inputs.dropped = dut.dma_ctrl_dropped_event;
         irq_inputs.fft_overflow = |dut.fft_ctrl_overflow;
@@ -631,7 +637,7 @@ module kfs_tb_top
     run_over = 1;
     scoreboard.final_check();
     if (test_name != "reset_probe") diode_check.final_check();
-    irq_check.final_check();
+    irq_check.final_check(pins_if.cycle);
     $display("AXI: %0d bursts, %0d beats, %0d responses, peak %0d outstanding, %0d errors sent",
              axi.burst_count, axi.beat_count, axi.response_count, axi.outstanding_peak,
              axi.error_count_sent);
@@ -724,6 +730,8 @@ module kfs_tb_top
     irq_check   = new();
     if (!diode_check.load({case_dir, "/expected_diode.txt"}))
       tb_error({"cannot open ", case_dir, "/expected_diode.txt"});
+    if (!irq_check.load({case_dir, "/expected_irq.txt"}))
+      tb_error({"cannot open ", case_dir, "/expected_irq.txt"});
     host = new(apb, axi, scoreboard);
     host.verbose = $test$plusargs("verbose");
     for (int r = 0; r < RINGS; r++) begin

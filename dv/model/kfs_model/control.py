@@ -4,10 +4,92 @@ from . import pps, regs
 
 PPS_TOLERANCE = 2
 PPS_FIRST = 100
+PFB_WARM_UP = 3
+SK_FILTERBANK_LATENCY = 14
+# The filterbank's load of a new count and the control compare are not timed by
+# the specification, so a completion may come this many cycles after the
+# restart frame_start reaches the filterbank.
+COMMIT_DONE_SLACK = 16
+
+STATUS_RUN_ACTIVE = 1 << 0
+STATUS_PPS_START_ARMED = 1 << 2
+STATUS_COMMIT_PENDING = 1 << 5
+STATUS_COMMIT_ARMED = 1 << 6
+STATUS_COMMIT_TAKEN = 1 << 7
+STATUS_LATE_ARM = 1 << 8
+STATUS_PPS_LOCKED = 1 << 9
+STATUS_MODEL_MASK = (STATUS_RUN_ACTIVE | STATUS_PPS_START_ARMED | STATUS_COMMIT_PENDING
+                     | STATUS_COMMIT_ARMED | STATUS_COMMIT_TAKEN | STATUS_LATE_ARM
+                     | STATUS_PPS_LOCKED)
+IRQ_COMMIT_DONE = 1 << 2
+IRQ_LATE_ARM = 1 << 3
+IRQ_PPS_MISSING = 1 << 4
+IRQ_PPS_DOUBLED = 1 << 5
+IRQ_PPS_ACCEPTED = 1 << 6
+IRQ_MODEL_MASK = IRQ_COMMIT_DONE | IRQ_LATE_ARM | IRQ_PPS_MISSING | IRQ_PPS_DOUBLED \
+    | IRQ_PPS_ACCEPTED
 
 
 class Plan:
     pass
+
+
+class Unsure(ValueError):
+    pass
+
+
+class Commit:
+    """One accepted ARM, from its access to its completion, cancel or reset."""
+
+    def __init__(self, access, spectrum, cfg):
+        self.access = access
+        self.spectrum = spectrum
+        self.cfg = cfg
+        self.run = None      # run that takes it
+        self.take = None     # decision cycle of spectrum A in that run
+        self.count = None    # config count of spectrum A
+        self.cancel = None   # access cycle of the STOP that cancels it
+        self.reset = None    # cycle of a reset that ends it
+
+    def done_window(self, sizes):
+        """First and last cycle in which the commit can complete, None while untaken."""
+        if self.take is None or self.cancel is not None or self.reset is not None:
+            return None
+        from .chain import sk_latency
+        frame = sizes.frame_cycles
+        start = self.run['start']
+        first = max(self.spectrum, PFB_WARM_UP)
+        end = self.run.get('end_beat')
+        if end is None or start + first * frame < end:
+            arrive = start + first * frame + sk_latency(sizes) + SK_FILTERBANK_LATENCY
+            return arrive, arrive + COMMIT_DONE_SLACK
+        # the run ended before spectrum A left the PFB, so the chain going idle completes it
+        return end + sk_latency(sizes), end + 8 * frame
+
+    def pending_in(self, cycle, sizes):
+        """COMMIT_PENDING in a cycle: True, False, or Unsure raised."""
+        if cycle <= self.access:
+            return False
+        if self.reset is not None and cycle >= self.reset:
+            return False
+        if self.cancel is not None and cycle > self.cancel:
+            return False
+        if self.take is None or cycle <= self.take:
+            return True
+        low, high = self.done_window(sizes)
+        if cycle <= low:
+            return True
+        if cycle > high:
+            return False
+        raise Unsure('cycle %d meets the completion of the commit armed in cycle %d '
+                     '(cycles %d to %d)' % (cycle, self.access, low, high))
+
+    def status_in(self, cycle, sizes):
+        if not self.pending_in(cycle, sizes):
+            return 0
+        if self.take is None or cycle <= self.take:
+            return STATUS_COMMIT_PENDING | STATUS_COMMIT_ARMED
+        return STATUS_COMMIT_PENDING | STATUS_COMMIT_TAKEN
 
 
 def pps_period(sizes):
@@ -164,34 +246,50 @@ def plan(case, sizes):
     result.events = []
     result.resets = resets
     result.align_changes = []
+    result.commits = []
+    result.late_arms = []
+    result.irq_clears = []
+    result.stats_clears = []
     shadow = dict(regs.RESET_CFG)
     live = dict(regs.RESET_LIVE)
     tables = {'pfb': {}, 'fb': {}}
     table_index = {'pfb': 0, 'fb': 0}
-    state = {'commit_spectrum': 0, 'config_count': 0, 'pending': None, 'running': None,
+    state = {'commit_spectrum': 0, 'config_count': 0, 'commit': None, 'running': None,
              'waiting': None}
+    late_changes = [(0, False)]   # STATUS.LATE_ARM from the cycle given
 
     def close(run, last):
         run['spectra'] = last + 1
         result.runs.append(run)
 
+    def open_commit():
+        """The accepted commit that is not yet taken by a run, if any."""
+        commit = state['commit']
+        if commit is None or commit.run is not None or commit.cancel is not None:
+            return None
+        return commit
+
     def begin_run(access, beat):
         state['config_count'] = (state['config_count'] + 1) & 0xFFFF
         configs = [(0, state['config_count'], dict(shadow))]
-        pending = state['pending']
-        if pending is not None:
-            if pending['A'] == 0:
-                configs[0] = (0, state['config_count'], pending['cfg'])
-            else:
-                state['config_count'] = (state['config_count'] + 1) & 0xFFFF
-                configs.append((pending['A'], state['config_count'], pending['cfg']))
-            state['pending'] = None
-        state['running'] = {
+        run = {
             'index': len(result.runs), 'start': beat, 'configs': configs,
             'coefficients': _coefficients(tables['pfb'], sizes),
             'fb_table': dict(tables['fb']),
             'overrange_level': live['overrange_level'],
             'after_reset': bool(result.resets) and any(cycle < access for cycle, _ in resets)}
+        commit = open_commit()
+        if commit is not None:
+            commit.run = run
+            commit.take = beat + 1 + commit.spectrum * frame
+            if commit.spectrum == 0:
+                # taken at the start, and the count still rises by one only
+                configs[0] = (0, state['config_count'], commit.cfg)
+            else:
+                state['config_count'] = (state['config_count'] + 1) & 0xFFFF
+                configs.append((commit.spectrum, state['config_count'], commit.cfg))
+            commit.count = state['config_count']
+        state['running'] = run
         result.events.append(('start', access, beat))
 
     def all_runs():
@@ -206,8 +304,78 @@ def plan(case, sizes):
             return False
         return run.get('stop_access') is None or run['stop_access'] >= cycle
 
+    def commit_pending(cycle):
+        return any(c.pending_in(cycle, sizes) for c in result.commits)
+
+    def late_arm_in(cycle):
+        return [value for first, value in late_changes if first <= cycle][-1]
+
+    def irq_bits(access):
+        """IRQ_STATUS bits COMMIT_DONE and LATE_ARM in cycle access."""
+        value = 0
+        after_reset = max([cycle + length + pps.RESET_RELEASE for cycle, length in resets
+                           if cycle < access], default=-1)
+        for bit, events in ((IRQ_COMMIT_DONE, done_events(access)),
+                            (IRQ_LATE_ARM, [(a, a) for a in result.late_arms]),
+                            (IRQ_PPS_MISSING, [(c, c) for c in checker.missing]),
+                            (IRQ_PPS_DOUBLED, [(c, c) for c in checker.doubled]),
+                            (IRQ_PPS_ACCEPTED, [(c, c) for c, _ in checker.accepted])):
+            events = [(low, high) for low, high in events if low > after_reset]
+            clears = [c for c, data in result.irq_clears if data & bit and c < access]
+            last_clear = max(clears, default=-1)
+            # an event in the cycle of a clear wins
+            for low, high in events:
+                if low >= access or high < last_clear:
+                    continue
+                if high < access and low >= last_clear:
+                    value |= bit
+                else:
+                    raise Unsure('IRQ_STATUS read in cycle %d meets an event in cycles %d to %d'
+                                 % (access, low, high))
+        return value
+
+    def done_events(access):
+        out = []
+        for commit in result.commits:
+            window = commit.done_window(sizes)
+            if window is not None and window[0] < access:
+                out.append(window)
+        return out
+
+    def config_count_read(access):
+        """CONFIG_COUNT once the chain is idle: the count of the last spectrum begun,
+        and in the upper half the count of the last spectrum that left the PFB."""
+        runs = [run for run in all_runs() if run['start'] < access
+                and run.get('reset_cycle', access + 1) > access]
+        after_reset = max([cycle for cycle, _ in resets if cycle < access], default=-1)
+        runs = [run for run in runs if run['start'] > after_reset]
+        if runs and (runs[-1].get('end_beat') is None
+                     or access <= runs[-1]['end_beat'] + 8 * frame):
+            raise Unsure('CONFIG_COUNT read in cycle %d while a run is in the chain' % access)
+
+        def count_of(run, spectrum):
+            return [count for first, count, _ in run['configs'] if first <= spectrum][-1]
+
+        ingress = count_of(runs[-1], runs[-1]['spectra'] - 1) if runs else 0
+        filterbank = 0
+        for run in runs:
+            if run['spectra'] > PFB_WARM_UP:
+                filterbank = count_of(run, run['spectra'] - 1)
+        return ingress | (filterbank << 16)
+
     def model_read(access, field):
-        """Expected value and mask of a PPS or STATUS read in access cycle access."""
+        """Expected value and mask of a read in access cycle access."""
+        if field == 'reg:CONFIG_COUNT':
+            return config_count_read(access), 0xFFFFFFFF
+        if field.startswith('reg:'):
+            name = field[4:]
+            if name == 'COMMIT_SPECTRUM_LO':
+                return state['commit_spectrum'] & 0xFFFFFFFF, 0xFFFFFFFF
+            if name == 'COMMIT_SPECTRUM_HI':
+                return (state['commit_spectrum'] >> 32) & 0xFFFF, 0xFFFFFFFF
+            return regs.compose_shadow(name, shadow), 0xFFFFFFFF
+        if field == 'irq':
+            return irq_bits(access), IRQ_MODEL_MASK
         if checker.events_near(access, 4):
             raise ValueError('read of %s in cycle %d meets a PPS decision' % (field, access))
         if field == 'pps_count':
@@ -217,7 +385,11 @@ def plan(case, sizes):
             armed = waiting is not None and waiting['access'] < access < waiting['beat']
             running = any(active(run, access) for run in all_runs())
             value = int(running) | (int(armed) << 2) | (int(checker.locked_at(access)) << 9)
-            return value, 0x205
+            for commit in result.commits:
+                value |= commit.status_in(access, sizes)
+            if late_arm_in(access):
+                value |= STATUS_LATE_ARM
+            return value, STATUS_MODEL_MASK
         found = checker.last_accepted(access)
         if found is None:
             # nothing latched since reset
@@ -242,6 +414,17 @@ def plan(case, sizes):
             return position, 0xFFFFFFFF if valid else 0
         raise ValueError(field)
 
+    def refusal(access, entry, decoded):
+        """PSLVERR that the model gives a write, or None where the case decides it."""
+        kinds = [item[0] for item in decoded]
+        flags = entry[4:]
+        strobe = any(flag.startswith('S') for flag in flags)
+        if 'shadow' in kinds:
+            return strobe or commit_pending(access)
+        if 'arm' in kinds:
+            return strobe or commit_pending(access)
+        return None
+
     reset_queue = sorted(resets)
     timeline = []
     for access, entry in scheduled:
@@ -257,7 +440,11 @@ def plan(case, sizes):
                 running['reset'] = True
             if running is not None:
                 running['reset_cycle'] = cycle
-            state.update(running=None, waiting=None, pending=None, commit_spectrum=0,
+            for commit in result.commits:
+                if commit.reset is None:
+                    commit.reset = cycle
+            late_changes.append((cycle, False))
+            state.update(running=None, waiting=None, commit=None, commit_spectrum=0,
                          config_count=0)
             shadow = dict(regs.RESET_CFG)
             live = dict(regs.RESET_LIVE)
@@ -266,18 +453,33 @@ def plan(case, sizes):
             result.events.append(('reset', cycle))
         if entry[1] == 'R' and isinstance(entry[3], tuple):
             value, mask = model_read(access, entry[3][1])
-            entry = (entry[0], 'R', entry[2], value, mask & entry[4])
-        timeline.append(entry)
+            entry = (entry[0], 'R', entry[2], value, mask & entry[4]) + tuple(entry[5:])
         if entry[1] != 'W':
+            timeline.append(entry)
+            continue
+        decoded = regs.decode(entry[2], entry[3])
+        refused = refusal(access, entry, decoded)
+        if refused is not None:
+            if 'E' in entry[4:] and not refused:
+                raise ValueError('the case expects PSLVERR on %s in cycle %d, the model '
+                                 'accepts it' % (regs.name_of(entry[2]), access))
+            flags = tuple(flag for flag in entry[4:] if flag != 'E')
+            entry = tuple(entry[:4]) + (('E',) if refused else ()) + flags
+        timeline.append(entry)
+        if 'E' in entry[4:] or any(flag.startswith('S') for flag in entry[4:]):
+            # a refused access changes nothing
+            if refused:
+                result.events.append(('refused', access, regs.name_of(entry[2])))
             continue
         running = state['running']
         if running is not None and running.get('end_beat') is not None \
                 and access > running['end_beat'] + 8 * frame:
             state['running'] = running = None
-        for kind, *payload in regs.decode(entry[2], entry[3]):
+        if regs.name_of(entry[2]) == 'IRQ_STATUS':
+            result.irq_clears.append((access, entry[3]))
+        for kind, *payload in decoded:
             if kind == 'shadow':
-                if state['pending'] is None:
-                    shadow[payload[0]] = payload[1]
+                shadow[payload[0]] = payload[1]
             elif kind == 'live':
                 live[payload[0]] = payload[1]
                 if payload[0] == 'align_check_enable':
@@ -300,6 +502,12 @@ def plan(case, sizes):
                 else:
                     spectrum = (spectrum & 0xFFFFFFFF) | (value << 32)
                 state['commit_spectrum'] = spectrum
+            elif kind == 'stats_clear':
+                if any(run['start'] < access for run in all_runs()
+                       if run.get('reset_cycle', access + 1) > access):
+                    raise ValueError('STATS_CLEAR in cycle %d after a run: the model clears '
+                                     'only the PPS counters' % access)
+                result.stats_clears.append(access)
             elif kind == 'start':
                 if running is not None or state['waiting'] is not None:
                     result.events.append(('start refused', access))
@@ -322,6 +530,22 @@ def plan(case, sizes):
                 if state['waiting'] is not None:
                     result.events.append(('start on PPS cancelled', access))
                     state['waiting'] = None
+                # an untaken commit is cancelled, and a take in the STOP's cycle wins
+                commit = state['commit']
+                if commit is not None and commit.cancel is None and commit.reset is None \
+                        and commit.access < access \
+                        and (commit.take is None or access < commit.take):
+                    commit.cancel = access
+                    if commit.run is not None:
+                        configs = commit.run['configs']
+                        if configs[-1][:2] == (commit.spectrum, commit.count) \
+                                and commit.spectrum > 0:
+                            configs.pop()
+                            state['config_count'] = (state['config_count'] - 1) & 0xFFFF
+                        elif commit.spectrum == 0:
+                            raise ValueError('STOP in cycle %d meets a commit at spectrum 0 '
+                                             'of a run that has begun' % access)
+                    result.events.append(('commit cancelled', access, commit.spectrum))
                 if running is None or running.get('end_beat') is not None:
                     continue
                 beat = access + regs.STOP_LATENCY
@@ -329,22 +553,32 @@ def plan(case, sizes):
                 running['end_beat'] = running['start'] + (last + 1) * frame
                 running['stop_access'] = access
                 close(running, last)
-                # an untaken commit is cancelled, a taken one already sits in configs
-                state['pending'] = None
                 result.events.append(('stop', access, last))
             elif kind == 'arm':
                 cfg = dict(shadow)
                 a = state['commit_spectrum']
                 if running is None or running.get('end_beat') is not None:
-                    state['pending'] = {'A': a, 'cfg': cfg}
+                    commit = Commit(access, a, cfg)
+                    state['commit'] = commit
+                    result.commits.append(commit)
+                    late_changes.append((access + 1, False))
                     result.events.append(('arm', access, a, 'while stopped'))
                     continue
                 first_open = max(0, -(-(access - running['start']) // frame))
                 if a >= first_open:
+                    commit = Commit(access, a, cfg)
+                    state['commit'] = commit
+                    result.commits.append(commit)
                     state['config_count'] = (state['config_count'] + 1) & 0xFFFF
                     running['configs'].append((a, state['config_count'], cfg))
+                    commit.run = running
+                    commit.take = running['start'] + 1 + a * frame
+                    commit.count = state['config_count']
+                    late_changes.append((access + 1, False))
                     result.events.append(('arm', access, a, 'taken'))
                 else:
+                    result.late_arms.append(access)
+                    late_changes.append((access + 1, True))
                     result.events.append(('arm', access, a, 'late'))
     waiting = state['waiting']
     if waiting is not None:
@@ -379,6 +613,8 @@ def _stats(result, stats, records, error_injected):
     if result.resets:
         cycle, length = result.resets[-1]
         after = cycle + length + pps.RESET_RELEASE
+    # STATS_CLEAR keeps the events of its own cycle
+    after = max([after] + [access - 1 for access in result.stats_clears if access > after])
     # the counters are read from the last cycle of the case on
     window = (result.cycles - 4, result.cycles + 64)
     for event in checker.missing + checker.doubled:
@@ -405,3 +641,21 @@ def _stats(result, stats, records, error_injected):
             out['STAT_PUBLISHED%d' % ring] = certain
             out['STAT_DROPPED%d' % ring] = dropped
     return out
+
+
+def expected_irq(result, sizes):
+    """Lines of expected_irq.txt: every take with its completion window, and every
+    late ARM access."""
+    lines = []
+    for commit in result.commits:
+        if commit.take is None or commit.take >= result.cycles:
+            continue
+        if commit.cancel is not None or (commit.reset is not None and commit.reset <= commit.take):
+            continue
+        if commit.reset is not None:
+            lines.append('commit %d reset' % commit.take)
+            continue
+        low, high = commit.done_window(sizes)
+        lines.append('commit %d %d %d' % (commit.take, low, high))
+    lines += ['late_arm %d' % access for access in result.late_arms]
+    return lines

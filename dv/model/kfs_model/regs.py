@@ -118,6 +118,27 @@ def _compose(register, values, fields):
     return word
 
 
+def name_of(addr):
+    return _BY_ADDRESS.get(addr, '0x%04X' % addr)
+
+
+def compose_shadow(register, shadow):
+    """Readback of a shadow register from the kfs_cfg_t field values."""
+    if register not in {r for r, _, _ in SHADOW_FIELDS.values()}:
+        raise ValueError('%s is not a shadow register' % register)
+    return _compose(register, shadow, SHADOW_FIELDS)
+
+
+def model_field(name_or_addr):
+    """Field name under which the model fills in a read of a register."""
+    name = name_of(address(name_or_addr))
+    if name == 'STATUS':
+        return 'status'
+    if name == 'IRQ_STATUS':
+        return 'irq'
+    return 'reg:' + name
+
+
 def shadow_writes(fields, shadow):
     """Writes that set the given kfs_cfg_t fields; shadow is updated in place."""
     shadow.update(fields)
@@ -228,15 +249,22 @@ def entries_for(cycle, what, args, fields):
     if what == 'W':
         return [(cycle, 'W', address(args[0]), args[1]) + tuple(args[2:])]
     if what == 'R':
+        if args[1] is None:
+            args = (args[0], ('model', model_field(args[0]))) + tuple(args[2:])
         return [(cycle, 'R', address(args[0])) + tuple(args[1:])]
     if what == 'stop':
         return [(cycle, 'W', a, d) for a, d in stop_writes()]
     if what == 'pps_read':
         return pps_reads(cycle)
-    if what == 'arm':
-        return [(cycle, 'W', a, d) for a, d in fields['packed'] + arm_writes(args[0])]
-    if what == 'configure':
-        return [(cycle, 'W', a, d) for a, d in fields['packed']]
+    if what in ('arm', 'configure'):
+        # a refused arm refuses its shadow writes too, never the commit spectrum
+        flags = access_flags(fields.get('error', False))
+        out = [(cycle, 'W', a, d) + flags for a, d in fields['packed']]
+        if what == 'arm':
+            spectrum_lo, spectrum_hi, control = arm_writes(args[0])
+            out += [(cycle, 'W') + spectrum_lo, (cycle, 'W') + spectrum_hi,
+                    (cycle, 'W') + control + flags]
+        return out
     raise ValueError(what)
 
 
@@ -247,9 +275,10 @@ def decode(addr, data):
     if name == 'CONTROL':
         commands = [c for c in ('start', 'start_pps', 'stop', 'arm')
                     if (data >> CONTROL_BITS[c]) & 1]
-        if len(commands) != 1:
+        if len(commands) > 1:
             return []
-        return [(commands[0],)]
+        clear = [('stats_clear',)] if (data >> CONTROL_BITS['stats_clear']) & 1 else []
+        return clear + [(command,) for command in commands]
     if name == 'COMMIT_SPECTRUM_LO':
         return [('commit_spectrum', 'lo', data)]
     if name == 'COMMIT_SPECTRUM_HI':

@@ -90,7 +90,11 @@ class Scenario:
         addr = regs.address(name_or_addr)
         self.timeline.append((cycle, 'W', addr, data) + regs.access_flags(error, strobe))
 
-    def read(self, cycle, name_or_addr, expected, mask=0xFFFFFFFF, error=False):
+    def read(self, cycle, name_or_addr, expected=None, mask=0xFFFFFFFF, error=False):
+        """expected=None lets the model fill in the value: a shadow register or
+        COMMIT_SPECTRUM, the model's STATUS bits, or IRQ_STATUS COMMIT_DONE and LATE_ARM."""
+        if expected is None:
+            expected = ('model', regs.model_field(name_or_addr))
         self.timeline.append((cycle, 'R', regs.address(name_or_addr), expected, mask)
                              + regs.access_flags(error))
 
@@ -127,10 +131,12 @@ class Scenario:
         for addr, data in regs.stop_writes():
             self.timeline.append((cycle, 'W', addr, data))
 
-    def arm(self, cycle, spectrum, **fields):
-        """Shadow writes, commit spectrum and arm, all from one cycle."""
-        for addr, data in regs.shadow_writes(fields, self.shadow) + regs.arm_writes(spectrum):
-            self.timeline.append((cycle, 'W', addr, data))
+    def arm(self, cycle, spectrum, error=False, **fields):
+        """Shadow writes, commit spectrum and arm, all from one cycle. error=True
+        expects the shadow writes and the ARM to be refused."""
+        self.timeline += regs.entries_for(cycle, 'arm', (spectrum,), {
+            'packed': regs.shadow_writes(fields, dict(self.shadow) if error else self.shadow),
+            'error': error})
 
     def at_spectrum(self, spectrum, offset, kind, *args, **fields):
         """Timeline entry placed offset cycles after the pin beat of sample 0 of a
@@ -140,6 +146,8 @@ class Scenario:
         if kind in ('W', 'R'):
             fields = dict(fields)
             flags = regs.access_flags(fields.pop('error', False), fields.pop('strobe', None))
+            if kind == 'R' and len(args) == 1:
+                args = tuple(args) + (None,)
             if kind == 'R' and len(args) == 2:
                 args = tuple(args) + (0xFFFFFFFF,)
             args = tuple(args) + flags
@@ -147,8 +155,10 @@ class Scenario:
             # shadow values are tracked in timeline order
             fields = dict(fields)
             run = fields.pop('run', 0)
-            packed = regs.shadow_writes(fields, self.shadow)
-            fields = {'run': run, 'packed': packed}
+            error = fields.pop('error', False)
+            # refused writes leave the shadows, so later writes compose from the old values
+            packed = regs.shadow_writes(fields, dict(self.shadow) if error else self.shadow)
+            fields = {'run': run, 'packed': packed, 'error': error}
         self.timeline.append(('at_spectrum', spectrum, offset, kind, args, fields))
 
     def histogram(self, cycle, beats, read_cycle):

@@ -493,6 +493,112 @@ def control_start_on_pps():
 
 
 @test
+def control_commit_refusals():
+    from kfs_model import control, regs, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+    p = scenario.Scenario()
+    p.coefficients = None
+    # armed while stopped, a second arm is refused and does not replace it, while
+    # its commit spectrum write is kept
+    p.arm(10, 30, stokes_shift=18)
+    p.arm(30, 10, error=True, stokes_shift=19)
+    p.read(40, 'STOKES_SHIFT')
+    p.read(40, 'COMMIT_SPECTRUM_LO')
+    p.start(100)
+    # during the run a shadow write and an arm are refused while the commit of
+    # spectrum 30 is pending, and both are accepted after it completes
+    p.at_spectrum(31, 10, 'W', 'SK_M', 32, error=True)
+    p.at_spectrum(31, 10, 'arm', 50, error=True, integ_length=128)
+    p.at_spectrum(40, 10, 'R', 'SK_M')
+    p.at_spectrum(40, 10, 'arm', 50, integ_length=128)
+    p.at_spectrum(45, 10, 'R', 'STATUS')
+    p.at_spectrum(60, 5, 'stop')
+    p.run(100 + 70 * frame)
+    case = p.build()
+    plan = control.plan(case, sizes)
+    run = plan.runs[0]
+    check([(first, cfg['stokes_shift'], cfg['integ_length']) for first, _, cfg in run['configs']]
+          == [(0, 18, 1024), (30, 18, 1024), (50, 18, 128)], 'configs %s' % run['configs'])
+    refused = [e for e in plan.events if e[0] == 'refused']
+    check(len(refused) == 5, 'refused writes %s' % refused)
+    reads = [e for e in plan.timeline if e[1] == 'R']
+    check([e[3] for e in reads[:3]] == [18, 10, 64], 'reads %s' % reads[:3])
+    check(reads[3][3] & 0x1E0 == 0x060, 'armed and pending %s' % (reads[3],))
+    errors = [e for e in plan.timeline if e[1] == 'W' and 'E' in e[4:]]
+    check(len(errors) == 5, 'PSLVERR lines %s' % errors)
+    # a write the case expects to fail while the model accepts it stops the case
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.write(10, 'SK_M', 32, error=True)
+    p.run(1000)
+    try:
+        control.plan(p.build(), sizes)
+        check(False, 'disagreement on PSLVERR not reported')
+    except ValueError:
+        pass
+
+
+@test
+def control_stop_against_commit():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.start(100)
+    p.at_spectrum(10, 10, 'arm', 20, sk_m=32)
+    p.at_spectrum(20, -1, 'stop')
+    second = 100 + 40 * frame
+    p.start(second)
+    p.at_spectrum(10, 10, 'arm', 20, sk_m=16, run=1)
+    p.at_spectrum(20, 0, 'stop', run=1)
+    third = second + 40 * frame
+    p.arm(third, 5, sk_m=64)
+    p.stop(third + 50)
+    p.run(third + 100)
+    plan = control.plan(p.build(), sizes)
+    first, second_run = plan.runs
+    check([c[0] for c in first['configs']] == [0] and first['spectra'] == 21,
+          'one cycle before the take the STOP cancels %s' % first['configs'])
+    check([c[0] for c in second_run['configs']] == [0, 20] and second_run['spectra'] == 21,
+          'in the take cycle the take wins %s' % second_run['configs'])
+    commits = plan.commits
+    check(commits[0].cancel is not None and commits[1].cancel is None
+          and commits[2].cancel is not None, 'cancels %s' % [c.cancel for c in commits])
+    lines = control.expected_irq(plan, sizes)
+    check(len(lines) == 1 and lines[0].split()[1] == str(second_run['start'] + 1 + 20 * frame),
+          'irq lines %s' % lines)
+
+
+@test
+def control_late_arm_and_event_wins():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.start(100)
+    # ARM accesses 7 cycles after the line: one cycle before the decision, then in it
+    p.at_spectrum(20, -7, 'arm', 20, sk_m=32)
+    p.at_spectrum(40, -6, 'arm', 40, sk_m=16)
+    p.at_spectrum(41, 0, 'R', 'STATUS')
+    p.at_spectrum(41, 0, 'R', 'IRQ_STATUS')
+    p.at_spectrum(41, 10, 'W', 'IRQ_STATUS', 0x0C)
+    p.at_spectrum(41, 10, 'R', 'IRQ_STATUS')
+    p.at_spectrum(50, 5, 'stop')
+    p.run(100 + 60 * 128)
+    plan = control.plan(p.build(), sizes)
+    arms = [e[3] for e in plan.events if e[0] == 'arm']
+    check(arms == ['taken', 'late'], 'arm outcomes %s' % arms)
+    reads = [e for e in plan.timeline if e[1] == 'R']
+    check(reads[0][3] & 0x100 and reads[1][3] & 0x0C == 0x0C and reads[2][3] & 0x0C == 0,
+          'late arm status and interrupt %s' % reads)
+
+
+@test
 def case_files_round_trip():
     import subprocess
     import tempfile

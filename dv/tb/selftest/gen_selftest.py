@@ -103,6 +103,8 @@ def main():
                     f.write(''.join('%032X\n' % line for line in record))
                     index += 1
 
+    with open(os.path.join(outdir, 'expected_irq.txt'), 'w') as f:
+        f.write('')
     with open(os.path.join(outdir, 'expected_diode.txt'), 'w') as f:
         f.write('until %d\n' % cycles)
     with open(os.path.join(outdir, 'expected_stats.txt'), 'w') as f:

@@ -108,10 +108,22 @@ module kfs_top
   logic                      dma_ctrl_axi_error_event;
   logic [         RINGS-1:0] dma_ctrl_dropped_event;
   logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
-  assign dma_ctrl_published_event = '0;
-  assign dma_ctrl_axi_error_event = 1'b0;
-  assign dma_ctrl_dropped_event   = '0;
-  assign fft_ctrl_overflow        = '0;
+  logic [         RINGS-1:0] dma_ctrl_irq;
+  logic                      ingress_ctrl_commit_taken;
+  logic [              15:0] ingress_ctrl_config_count;
+  logic [              15:0] filterbank_ctrl_config_count;
+  logic                      chain_busy;
+  logic                      ingress_ctrl_running;
+  assign dma_ctrl_irq                 = '0;
+  assign ingress_ctrl_commit_taken    = 1'b0;
+  assign ingress_ctrl_config_count    = '0;
+  assign filterbank_ctrl_config_count = '0;
+  assign chain_busy                   = 1'b0;
+  assign ingress_ctrl_running         = 1'b0;
+  assign dma_ctrl_published_event     = '0;
+  assign dma_ctrl_axi_error_event     = 1'b0;
+  assign dma_ctrl_dropped_event       = '0;
+  assign fft_ctrl_overflow            = '0;
 
   // REGISTER FILE
   logic   [31:0] registers        [logic   [APB_ADDR_W-1:0]];
