@@ -170,7 +170,8 @@ def start_beats(scheduled, checker, sizes):
                     beats.append(waiting)
                     end = None
             elif kind == 'stop':
-                if waiting is not None and access < waiting:
+                # a STOP in the cycle of the edge wins
+                if waiting is not None and access <= waiting:
                     beats.pop()
                     waiting = None
                 elif beats and end is None:
@@ -429,7 +430,11 @@ def plan(case, sizes):
     timeline = []
     for access, entry in scheduled:
         waiting = state['waiting']
-        if waiting is not None and access >= waiting['beat']:
+        # a STOP in the cycle of the edge that would start the run wins
+        stop_first = access == getattr(waiting, 'get', lambda _: None)('beat') \
+            and entry[1] == 'W' and 'E' not in entry[4:] \
+            and ('stop',) in regs.decode(entry[2], entry[3])
+        if waiting is not None and access >= waiting['beat'] and not stop_first:
             state['waiting'] = None
             begin_run(waiting['access'], waiting['beat'])
         while reset_queue and reset_queue[0][0] < access:

@@ -55,6 +55,10 @@ def scenario(p):
     p.read(200, 'RING1_IRQ_COUNT', 0xFFFF)
     p.write(200, 'RING1_IRQ_COUNT', 1)
 
+    # a shadow write with a strobe low is refused
+    p.write(200, 'STOKES_SHIFT', 5, error=True, strobe=0x7)
+    p.read(200, 'STOKES_SHIFT')
+
     # a reset while a commit is armed leaves no commit pending and every
     # shadow back at its default
     p.configure(400, fb_channel_log2=0, fb_bits=0, fb_shift=0, fb_enable=0, sk_m=64,

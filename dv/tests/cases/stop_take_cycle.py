@@ -7,6 +7,16 @@ def scenario(p):
     p.write(10, 'IRQ_ENABLE', 0x0C)
     frame = p.frame_cycles
 
+    # A STOP while stopped cancels a commit armed for the next run, and the
+    # shadows take writes again at once.
+    p.arm(20, 10, stokes_shift=20, sk_m=128)
+    p.read(20, 'STATUS')
+    p.stop(40)
+    p.read(42, 'STATUS')
+    p.configure(44, stokes_shift=17, sk_m=16)
+    p.read(44, 'STOKES_SHIFT')
+    p.read(44, 'SK_M')
+
     # A STOP one cycle before the ingress decides spectrum 40 cancels the
     # commit, and spectrum 40 still ends the run with the old parameters.
     p.start(100)
