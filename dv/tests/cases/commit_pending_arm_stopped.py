@@ -23,5 +23,16 @@ def scenario(p):
     p.at_spectrum(50, 10, 'R', 'STATUS')
     p.at_spectrum(50, 10, 'R', 'IRQ_STATUS')
     p.at_spectrum(300, 40, 'stop')
-    p.run(200 + 330 * p.frame_cycles)
+    p.at_spectrum(320, 0, 'R', 'CONFIG_COUNT')
+
+    # an arm at spectrum 0 is taken at the next start, and the count rises by one only
+    second = 200 + 330 * p.frame_cycles
+    p.write(second - 150, 'IRQ_STATUS', 0x04)
+    p.arm(second - 100, 0, stokes_shift=17, integ_length=64, sk_m=16)
+    p.start(second)
+    p.at_spectrum(10, 0, 'R', 'STATUS', run=1)
+    p.at_spectrum(10, 0, 'R', 'IRQ_STATUS', run=1)
+    p.at_spectrum(200, 40, 'stop', run=1)
+    p.at_spectrum(220, 0, 'R', 'CONFIG_COUNT', run=1)
+    p.run(second + 230 * p.frame_cycles)
     return p.build()
