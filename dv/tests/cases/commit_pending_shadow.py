@@ -9,7 +9,9 @@ def scenario(p):
 
     # armed for spectrum 60, pending until spectrum 60 reaches the filterbank
     p.at_spectrum(40, 30, 'arm', 60, stokes_shift=18, integ_length=128, sk_m=32)
+    p.at_spectrum(40, 30, 'W', 'SK_T_LO', 100, error=True)
     p.at_spectrum(41, 10, 'R', 'STATUS')
+    p.at_spectrum(41, 10, 'R', 'SK_T_LO')
 
     # shadow writes while armed are refused and change nothing
     p.at_spectrum(45, 10, 'W', 'STOKES_SHIFT', 16, error=True)

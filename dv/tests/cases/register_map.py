@@ -59,19 +59,24 @@ def scenario(p):
     p.write(200, 'STOKES_SHIFT', 5, error=True, strobe=0x7)
     p.read(200, 'STOKES_SHIFT')
 
-    # a reset while a commit is armed leaves no commit pending and every
-    # shadow back at its default
+    # A reset while a commit is armed leaves no commit pending, the PPS checker
+    # unlocked and every register back at its default. The default PPS train
+    # locks the checker on its third edge, about 5,300 cycles in.
     p.configure(400, fb_channel_log2=0, fb_bits=0, fb_shift=0, fb_enable=0, sk_m=64,
                 diode_enable=0, diode_settle=0)
-    p.arm(400, 5, stokes_shift=20, integ_length=128)
-    p.read(400, 'STATUS')
-    p.write(400, 'STOKES_SHIFT', 3, error=True)
-    p.reset(600, length=16)
-    p.read(700, 'STATUS', 0, 0x1FF)
-    p.read(700, 'STOKES_SHIFT')
-    p.read(700, 'INTEG_LENGTH')
-    p.write(700, 'STOKES_SHIFT', 3)
-    p.read(700, 'STOKES_SHIFT')
-    p.read(700, 'COMMIT_SPECTRUM_LO')
-    p.run(4000)
+    p.write(6000, 'IRQ_ENABLE', 0x40)
+    p.arm(6000, 5, stokes_shift=20, integ_length=128)
+    p.read(6000, 'STATUS')
+    p.read(6000, 'IRQ_STATUS')
+    p.write(6000, 'STOKES_SHIFT', 3, error=True)
+    p.reset(6200, length=16)
+    p.read(6300, 'STATUS', 0, 0x3FF)
+    p.read(6300, 'IRQ_STATUS', 0)
+    p.read(6300, 'IRQ_ENABLE', 0)
+    p.read(6300, 'STOKES_SHIFT')
+    p.read(6300, 'INTEG_LENGTH')
+    p.write(6300, 'STOKES_SHIFT', 3)
+    p.read(6300, 'STOKES_SHIFT')
+    p.read(6300, 'COMMIT_SPECTRUM_LO')
+    p.run(8000)
     return p.build()
