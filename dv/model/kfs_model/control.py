@@ -431,7 +431,7 @@ def plan(case, sizes):
     for access, entry in scheduled:
         waiting = state['waiting']
         # a STOP in the cycle of the edge that would start the run wins
-        stop_first = access == getattr(waiting, 'get', lambda _: None)('beat') \
+        stop_first = waiting is not None and access == waiting['beat'] \
             and entry[1] == 'W' and 'E' not in entry[4:] \
             and ('stop',) in regs.decode(entry[2], entry[3])
         if waiting is not None and access >= waiting['beat'] and not stop_first:
@@ -445,9 +445,17 @@ def plan(case, sizes):
                 running['reset'] = True
             if running is not None:
                 running['reset_cycle'] = cycle
+            # a commit that completed before the reset keeps its completion
             for commit in result.commits:
-                if commit.reset is None:
-                    commit.reset = cycle
+                if commit.reset is not None or commit.cancel is not None:
+                    continue
+                window = commit.done_window(sizes)
+                if window is not None and window[1] < cycle:
+                    continue
+                if window is not None and window[0] < cycle:
+                    raise Unsure('reset in cycle %d meets the completion of the commit armed '
+                                 'in cycle %d' % (cycle, commit.access))
+                commit.reset = cycle
             late_changes.append((cycle, False))
             state.update(running=None, waiting=None, commit=None, commit_spectrum=0,
                          config_count=0)
