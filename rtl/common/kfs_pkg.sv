@@ -320,19 +320,25 @@ package kfs_pkg;
     TABLE_HISTOGRAM = 2'd2
   } kfs_table_id_e;
 
-  // One request per access, held until done. done is a one-cycle pulse.
+  // One request per access, held until done. done is a one-cycle pulse that
+  // returns the tag of the request it answers, so control can ignore an
+  // answer that comes after its access has timed out.
+  localparam int unsigned TABLE_TAG_W = 4;
+
   typedef struct packed {
     logic                     valid;
     logic                     write;
     kfs_table_id_e            table_id;
+    logic [TABLE_TAG_W-1:0]   tag;
     logic [TABLE_INDEX_W-1:0] index;
     logic [APB_DATA_W-1:0]    wdata;
   } kfs_table_req_t;
 
   typedef struct packed {
-    logic                  done;
-    logic                  error;
-    logic [APB_DATA_W-1:0] rdata;
+    logic                   done;
+    logic                   error;
+    logic [TABLE_TAG_W-1:0] tag;
+    logic [APB_DATA_W-1:0]  rdata;
   } kfs_table_rsp_t;
 
 endpackage

@@ -88,6 +88,7 @@ module kfs_ctrl_checker
   logic [    SPECTRUM_W-1:0] commit_spectrum;
   logic [               3:0] apb_pstrb;
   logic                      table_expired;
+  logic                      table_answer_current;  // answer with the tag of the request
 
   assign ingress_running         = kfs_ctrl.ingress_ctrl_running;
   assign chain_idle              = !kfs_ctrl.chain_busy && !kfs_ctrl.ingress_ctrl_running;
@@ -98,6 +99,7 @@ module kfs_ctrl_checker
   assign commit_spectrum         = kfs_ctrl.ctrl_ingress_commit_spectrum;
   assign apb_pstrb               = kfs_ctrl.apb_pstrb;
   assign table_expired           = kfs_ctrl.u_table.expired;
+  assign table_answer_current    = table_answer && (kfs_ctrl.u_table.response.tag == table_req.tag);
 
   // DECODE AND TRACKING
   logic                      access;
@@ -176,7 +178,7 @@ module kfs_ctrl_checker
     access && !apb_pready && released |=> table_req.valid || apb_pready);
 
   a_answer_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && table_answer |=> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && table_answer_current |=> apb_pready);
 
   a_table_access_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,7 +186,7 @@ module kfs_ctrl_checker
 
   a_timeout_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
-    table_expired && !table_answer |=> apb_pready && apb_pslverr);
+    table_expired && !table_answer_current |=> apb_pready && apb_pslverr);
 
   // FORMAL TWINS: COMMITTED BANK
   a_bank_matches_shadow :
@@ -259,12 +261,25 @@ module kfs_ctrl_checker
   // TABLE PORT
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    table_req.valid && !table_answer && !table_expired |=> table_req.valid && $stable(
+    table_req.valid && !table_answer_current && !table_expired |=> table_req.valid && $stable(
       table_req
   ));
 
   a_request_drops_after_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    table_req.valid && (table_answer || table_expired) |=> !table_req.valid);
+    table_req.valid && (table_answer_current || table_expired) |=> !table_req.valid);
+
+  // An answer with another tag is late, from an access that has timed out,
+  // and must leave the current access waiting.
+  a_stale_answer_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_req.valid && table_answer && !table_answer_current && !table_expired |=> !apb_pready);
+
+  a_tag_per_access :
+  assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && !$past(
+      table_req.valid
+  ) |-> table_req.tag == $past(
+      table_req.tag
+  ) + 1'b1);
 
 endmodule

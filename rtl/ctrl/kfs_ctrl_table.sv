@@ -41,6 +41,7 @@ module kfs_ctrl_table
   logic           [APB_DATA_W-1:0] rdata_q;
   logic           [    WAIT_W-1:0] wait_q;
   logic                            expired;
+  logic                            answered;
 
   // RESPONSE SELECT
   always_comb begin
@@ -52,10 +53,15 @@ module kfs_ctrl_table
     endcase
   end
 
+  // TAG MATCH
+  // Every access carries a new tag, so an answer that arrives after its own
+  // access has timed out cannot complete the next one.
+  assign answered = response.done & (response.tag == request_q.tag);
+
   // TIMEOUT
   // A unit that never answers would hold PREADY low for good, so the request
   // is withdrawn after TIMEOUT_CYCLES and the access ends with an error.
-  assign expired = (state_q == TABLE_WAIT) & (wait_q == WAIT_W'(TIMEOUT_CYCLES - 1));
+  assign expired  = (state_q == TABLE_WAIT) & (wait_q == WAIT_W'(TIMEOUT_CYCLES - 1));
 
   // REQUEST STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,6 +78,7 @@ module kfs_ctrl_table
             request_q.valid    <= 1'b1;
             request_q.write    <= write;
             request_q.table_id <= table_id;
+            request_q.tag      <= request_q.tag + 1'b1;
             request_q.index    <= index;
             request_q.wdata    <= wdata;
             wait_q             <= '0;
@@ -79,7 +86,7 @@ module kfs_ctrl_table
           end
         end
         TABLE_WAIT: begin
-          if (response.done) begin
+          if (answered) begin
             request_q.valid <= 1'b0;
             error_q         <= response.error;
             rdata_q         <= request_q.write ? '0 : response.rdata;

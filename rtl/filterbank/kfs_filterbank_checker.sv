@@ -33,6 +33,11 @@ module kfs_filterbank_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       table_rsp.done |-> (table_req.valid && table_req.table_id == TABLE_FB_GAIN));
 
+  // The answer carries the tag of the request still on the port, so it is
+  // never one that control would ignore as late.
+  a_done_tag_current :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rsp.done |-> table_rsp.tag == table_req.tag);
+
   a_error_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) table_rsp.error |-> table_rsp.done);
 

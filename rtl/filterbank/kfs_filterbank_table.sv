@@ -37,18 +37,19 @@ module kfs_filterbank_table
   // REQUEST DECODE
   // The cycle after done is skipped, because control still shows the old
   // request there.
-  state_e                               state_q;
-  logic                                 done_q;
-  logic                                 error_q;
-  logic   [APB_DATA_W-1:0]              rdata_q;
-  logic                                 write_q;
-  logic   [   INDEX_W-1:0]              index_q;
-  logic   [   ENTRY_W-1:0]              entry_q;
-  logic   [     SLOTS-1:0][ENTRY_W-1:0] word_q;
-  logic                                 request;
-  logic                                 in_range;
-  logic   [   ENTRY_W-1:0]              request_entry;
-  logic   [    WAIT_W-1:0]              wait_q;  // cycles left until the read word arrives
+  state_e                                state_q;
+  logic                                  done_q;
+  logic                                  error_q;
+  logic   [TABLE_TAG_W-1:0]              tag_q;
+  logic   [ APB_DATA_W-1:0]              rdata_q;
+  logic                                  write_q;
+  logic   [    INDEX_W-1:0]              index_q;
+  logic   [    ENTRY_W-1:0]              entry_q;
+  logic   [      SLOTS-1:0][ENTRY_W-1:0] word_q;
+  logic                                  request;
+  logic                                  in_range;
+  logic   [    ENTRY_W-1:0]              request_entry;
+  logic   [     WAIT_W-1:0]              wait_q;  // cycles left until the read word arrives
 
   assign request = table_req.valid & (table_req.table_id == TABLE_FB_GAIN) & ~done_q;
   assign in_range = (table_req.index >> INDEX_W) == '0;
@@ -61,12 +62,14 @@ module kfs_filterbank_table
       wait_q  <= '0;
       done_q  <= 1'b0;
       error_q <= 1'b0;
+      tag_q   <= '0;
     end else begin
       done_q  <= 1'b0;
       error_q <= 1'b0;
       case (state_q)
         STATE_IDLE: begin
           if (request) begin
+            tag_q <= table_req.tag;
             if (!in_range || (table_req.write && !write_allowed)) begin
               done_q  <= 1'b1;
               error_q <= 1'b1;
@@ -131,6 +134,7 @@ module kfs_filterbank_table
   // RESPONSE
   assign table_rsp.done  = done_q;
   assign table_rsp.error = error_q;
+  assign table_rsp.tag   = tag_q;
   assign table_rsp.rdata = rdata_q;
 
 endmodule

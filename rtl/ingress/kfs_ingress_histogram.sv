@@ -187,6 +187,7 @@ module kfs_ingress_histogram
   logic [           BIN_W-1:0] response_bin_q;
   logic                        done_q;
   logic                        error_q;
+  logic [     TABLE_TAG_W-1:0] tag_q;
   logic [      APB_DATA_W-1:0] rdata_q;
 
   assign table_hit = table_req.valid && (table_req.table_id == TABLE_HISTOGRAM)
@@ -201,10 +202,14 @@ module kfs_ingress_histogram
       response_valid_q <= '0;
       done_q           <= 1'b0;
       error_q          <= 1'b0;
+      tag_q            <= '0;
     end else begin
       response_valid_q <= {response_valid_q[RAM_READ_LATENCY-2:0], table_hit};
       done_q           <= response_valid_q[RAM_READ_LATENCY-1];
       error_q          <= response_valid_q[RAM_READ_LATENCY-1] && response_error_q;
+      if (table_hit) begin
+        tag_q <= table_req.tag;
+      end
       if (!table_req.valid) begin
         table_answered_q <= 1'b0;
       end else if (done_q) begin
@@ -230,6 +235,7 @@ module kfs_ingress_histogram
 
   assign table_rsp.done  = done_q;
   assign table_rsp.error = error_q;
+  assign table_rsp.tag   = tag_q;
   assign table_rsp.rdata = rdata_q;
 
   // RAMS

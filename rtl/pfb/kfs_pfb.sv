@@ -367,6 +367,7 @@ module kfs_pfb
   logic [      LOG2_LANES-1:0] read_lane_q;
   logic                        done_q;
   logic                        error_q;
+  logic [     TABLE_TAG_W-1:0] tag_q;
   logic [      APB_DATA_W-1:0] rdata_q;
 
   assign table_hit = table_req.valid & (table_req.table_id == TABLE_PFB_COEF) & !table_answered_q
@@ -407,6 +408,7 @@ module kfs_pfb
       read_pending_q   <= '0;
       done_q           <= 1'b0;
       error_q          <= 1'b0;
+      tag_q            <= '0;
     end else begin
       done_q         <= 1'b0;
       error_q        <= 1'b0;
@@ -417,6 +419,7 @@ module kfs_pfb
         table_answered_q <= 1'b1;
       end
       if (table_hit) begin
+        tag_q <= table_req.tag;
         if (table_busy || !table_in_range) begin
           done_q  <= 1'b1;
           error_q <= 1'b1;
@@ -447,6 +450,7 @@ module kfs_pfb
 
   assign table_rsp.done  = done_q;
   assign table_rsp.error = error_q;
+  assign table_rsp.tag   = tag_q;
   assign table_rsp.rdata = rdata_q;
 
 endmodule

@@ -298,17 +298,29 @@ module tb_kfs_ctrl;
   end
 
   // STUB TABLE RESPONDERS
-  int          table_delay = 3;
-  bit   [ 2:0] table_refuse = '0;
-  logic [31:0] table_memory          [3][int];
-  int          table_wait = 0;
-  bit          table_answered = 1'b0;
-  int          table_requests = 0;
+  int                    table_delay = 3;
+  bit             [ 2:0] table_refuse = '0;
+  logic           [31:0] table_memory          [3][int];
+  int                    table_wait = 0;
+  bit                    table_answered = 1'b0;
+  int                    table_requests = 0;
+
+  // A late answer, driven in cycle late_cycle whatever the port shows
+  int                    late_cycle = -1;
+  kfs_table_rsp_t        late_answer;
+  kfs_table_id_e         late_unit;
 
   always @(posedge clk) begin
     ingress_rsp    <= '0;
     pfb_rsp        <= '0;
     filterbank_rsp <= '0;
+    if (cycle + 1 == late_cycle) begin
+      unique case (late_unit)
+        TABLE_PFB_COEF: pfb_rsp <= late_answer;
+        TABLE_FB_GAIN: filterbank_rsp <= late_answer;
+        default: ingress_rsp <= late_answer;
+      endcase
+    end
     if (!table_req.valid) begin
       table_wait     <= 0;
       table_answered <= 1'b0;
@@ -320,6 +332,7 @@ module tb_kfs_ctrl;
         unit         = int'(table_req.table_id);
         answer.done  = 1'b1;
         answer.error = table_refuse[unit];
+        answer.tag   = table_req.tag;
         answer.rdata = 32'hDEAD_0000 | 32'(table_req.index);
         if (!table_refuse[unit]) begin
           if (table_req.write) begin
@@ -746,6 +759,79 @@ module tb_kfs_ctrl;
     table_delay = 3;
     write_register(PFB_COEF_INDEX, 32'd0);
     write_register(FB_GAIN_INDEX, 32'd0);
+    write_register(HISTOGRAM_INDEX, 32'd0);
+  endtask
+
+  // LATE TABLE ANSWER
+  // An answer that comes after its access has timed out carries the tag of
+  // that access, so it must not complete a later access to the same unit.
+  task automatic late_answer_at(input int delay, input logic [TABLE_TAG_W-1:0] tag, input bit error,
+                                input logic [31:0] rdata,
+                                output logic [TABLE_TAG_W-1:0] request_tag);
+    do @(negedge clk); while (!table_req.valid);
+    request_tag       = table_req.tag;
+    late_answer       = '0;
+    late_answer.done  = 1'b1;
+    late_answer.error = error;
+    late_answer.tag   = tag;
+    late_answer.rdata = rdata;
+    late_unit         = TABLE_HISTOGRAM;
+    late_cycle        = cycle + delay;
+  endtask
+
+  task automatic test_table_late_answer();
+    logic [           31:0] data;
+    logic                   error;
+    logic [TABLE_TAG_W-1:0] timed_out_tag;
+    logic [TABLE_TAG_W-1:0] answered_tag;
+    logic [TABLE_TAG_W-1:0] tag;
+    $display("test: late table answer ignored");
+    write_register(HISTOGRAM_INDEX, 32'd5);
+
+    // The unit does not answer, the access times out
+    table_delay = NEVER;
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      begin
+        do @(negedge clk); while (!table_req.valid);
+        timed_out_tag = table_req.tag;
+      end
+    join
+    check(error && data == 32'd0, "unanswered access did not fail");
+
+    // Its answer, a refusal, comes four cycles into the next access, which
+    // the unit answers 20 cycles in
+    table_delay = 20;
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      late_answer_at(3, timed_out_tag, 1'b1, 32'hBAD0_0001, answered_tag);
+    join
+    late_cycle = -1;
+    check_equal(64'(answered_tag), 64'(TABLE_TAG_W'(timed_out_tag + 1'b1)),
+                "tag of the next access");
+    check(!error && data == 32'hDEAD_0005, $sformatf(
+          "late refusal taken: PSLVERR %0b data 0x%08h", error, data));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 23),
+                "completion against a late answer");
+    expect_register(HISTOGRAM_INDEX, 32'd6, "index after the late answer");
+
+    // A second answer to the completed access, while the unit stays silent,
+    // leaves the access to its timeout
+    table_delay = NEVER;
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      late_answer_at(10, answered_tag, 1'b0, 32'hBAD0_0002, tag);
+    join
+    late_cycle = -1;
+    check(error && data == 32'd0, $sformatf(
+          "repeated answer taken: PSLVERR %0b data 0x%08h", error, data));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 65),
+                "completion against a repeated answer");
+    expect_register(HISTOGRAM_INDEX, 32'd6, "index after the repeated answer");
+
+    // The access after that completes as usual
+    table_delay = 3;
+    expect_register(HISTOGRAM_DATA, 32'hDEAD_0006, "read after the late answers");
     write_register(HISTOGRAM_INDEX, 32'd0);
   endtask
 
@@ -1438,6 +1524,7 @@ module tb_kfs_ctrl;
     test_read_write();
     test_errors();
     test_tables();
+    test_table_late_answer();
     test_commit();
     test_stop_commit();
     test_arm_stopped();

@@ -135,6 +135,7 @@ module tb_filterbank;
         op_age++;
         if (table_rsp.done) begin
           $fwrite(output_file, "T %0d %0d %x\n", op_sequence, table_rsp.error, table_rsp.rdata);
+          if (table_rsp.tag !== table_req.tag) $fatal(1, "table answer with another tag");
           op_closing = 1'b1;
           op_sequence++;
         end else if (op_foreign && op_age == FOREIGN_WAIT) begin
@@ -165,6 +166,7 @@ module tb_filterbank;
           table_req.valid    = 1'b1;
           table_req.write    = line.op_write;
           table_req.table_id = kfs_table_id_e'(line.op_table_id);
+          table_req.tag      = table_req.tag + 1'b1;
           table_req.index    = line.op_index;
           table_req.wdata    = line.op_wdata;
           op_active          = 1'b1;

@@ -190,6 +190,7 @@ module tb_ingress;
     live.overrange_level = s.value[17][7:0];
     live.histogram_start = s.value[18][0];
     live.histogram_cycles = s.value[19][31:0];
+    if (!table_req.valid && s.value[20][0]) table_req.tag = TABLE_TAG_W'($urandom);
     table_req.valid = s.value[20][0];
     table_req.write = s.value[21][0];
     table_req.table_id = kfs_table_id_e'(s.value[22][1:0]);
@@ -264,6 +265,9 @@ module tb_ingress;
     end
     if (table_rsp.done !== value[E_DONE][0] || table_rsp.error !== value[E_ERROR][0]) begin
       fail(v, $sformatf("table done %b error %b", table_rsp.done, table_rsp.error));
+    end
+    if (table_rsp.done && table_rsp.tag !== table_req.tag) begin
+      fail(v, $sformatf("table answer tag %0d, request tag %0d", table_rsp.tag, table_req.tag));
     end
     if (value[E_DONE][0] && !value[E_ERROR][0] && table_rsp.rdata !== value[E_RDATA][31:0]) begin
       fail(v, $sformatf("table rdata %0d, expected %0d", table_rsp.rdata, value[E_RDATA]));

@@ -143,6 +143,7 @@ module tb_pfb;
     table_req.valid    = 1'b1;
     table_req.write    = write;
     table_req.table_id = id;
+    table_req.tag      = table_req.tag + 1'b1;
     table_req.index    = TABLE_INDEX_W'(index);
     table_req.wdata    = wdata;
     do begin
@@ -155,6 +156,9 @@ module tb_pfb;
     end while (!table_rsp.done);
     error = table_rsp.error;
     rdata = table_rsp.rdata;
+    if (table_rsp.done && table_rsp.tag !== table_req.tag) begin
+      fail($sformatf("answer tag %0d for request tag %0d", table_rsp.tag, table_req.tag));
+    end
     @(negedge clk);
     table_req.valid = 1'b0;
     table_req.wdata = $urandom;
