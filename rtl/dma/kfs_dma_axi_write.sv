@@ -96,6 +96,7 @@ module kfs_dma_axi_write
   logic                          priority_q;
   logic         [           5:0] outstanding_q;
   logic                          b_fire;
+  logic                          b_stray;  // response with no burst outstanding
 
   assign aw_fire = aw_valid_q && m_axi_awready;
   assign b_fire  = m_axi_bvalid && m_axi_bready;
@@ -134,7 +135,7 @@ module kfs_dma_axi_write
       end else if (aw_fire) begin
         aw_valid_q <= 1'b0;
       end
-      outstanding_q <= outstanding_q + 6'(aw_load) - 6'(b_fire);
+      outstanding_q <= outstanding_q + 6'(aw_load) - 6'(b_fire && !b_stray);
     end
   end
 
@@ -197,7 +198,7 @@ module kfs_dma_axi_write
       if (write_pop) begin
         write_rd_ptr_q <= write_rd_ptr_q + 6'd1;
       end
-      if (b_fire) begin
+      if (b_fire && !b_stray) begin
         response_rd_ptr_q <= response_rd_ptr_q + 6'd1;
       end
     end
@@ -301,7 +302,10 @@ module kfs_dma_axi_write
   logic bready_q;
   logic b_error;
 
-  assign b_error      = b_fire && m_axi_bresp[1];
+  // A response with no accepted burst waiting for it is a slave protocol
+  // error, recovered like an error response and never counted against a burst.
+  assign b_stray      = b_fire && response_wr_ptr_q == response_rd_ptr_q;
+  assign b_error      = b_fire && (m_axi_bresp[1] || b_stray);
   assign m_axi_bready = bready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,8 +332,7 @@ module kfs_dma_axi_write
 
   always_comb begin
     publish = '0;
-    publish[response_head.ring] = b_fire && !m_axi_bresp[1] && response_head.last
-                                && error_q == ERR_NONE;
+    publish[response_head.ring] = b_fire && !b_error && response_head.last && error_q == ERR_NONE;
   end
 
   assign error_hold = error_q != ERR_NONE;

@@ -139,7 +139,7 @@ module kfs_dma_checker
       accepted <= 0;
     end else begin
       accepted <= accepted + 32'(m_axi_awvalid && m_axi_awready)
-                - 32'(m_axi_bvalid && m_axi_bready);
+                - 32'(m_axi_bvalid && m_axi_bready && accepted != 0);
     end
   end
 
@@ -147,14 +147,31 @@ module kfs_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       accepted <= AXI_OUTSTANDING_MAX && outstanding <= 6'(AXI_OUTSTANDING_MAX));
 
-  a_no_spare_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid && m_axi_bready |-> accepted != 0);
-
   // The internal count includes the address that is being presented
   a_outstanding_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(outstanding) == accepted + 32'(m_axi_awvalid));
+
+  // RESPONSE WITH NO BURST OUTSTANDING
+  // The slave breaks the protocol. The DMA recovers as from an error response
+  // and counts the response against no burst, so its count stays at zero.
+  logic stray_response;
+
+  assign stray_response = m_axi_bvalid && m_axi_bready && accepted == 0;
+
+  a_stray_publishes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_response |-> publish == '0);
+
+  a_stray_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stray_response |=> kfs_dma.dma_ctrl_axi_error_event);
+
+  a_stray_keeps_count :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_response |=> outstanding == $past(
+      outstanding
+  ) + 6'($past(
+      |offer_accept
+  )));
 
   // FIFOS
   a_fifo0_overflow :
@@ -237,10 +254,10 @@ module kfs_dma_checker
         response_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
                                 len: m_axi_awlen, addr: m_axi_awaddr});
       end
-      if (m_axi_bvalid && m_axi_bready) begin
+      if (m_axi_bvalid && m_axi_bready && response_tags.size() != 0) begin
         void'(response_tags.pop_front());
       end
-      if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) begin
+      if (m_axi_bvalid && m_axi_bready && (m_axi_bresp[1] || stray_response)) begin
         error_since_flush <= 1'b1;
       end else if (flush) begin
         error_since_flush <= 1'b0;
