@@ -1412,6 +1412,93 @@ module tb_kfs_ctrl;
     write_register(CONTROL, CMD_STATS_CLEAR);
   endtask
 
+  // PPS PHASE JUMP
+  // Edges that jump half a period stay outside the window of a locked
+  // checker, so each period brings one missing and one doubled edge and the
+  // time base keeps the old phase. A PPS_PERIOD write unlocks the checker,
+  // and the third edge on the new phase is the first accepted.
+  task automatic test_pps_phase_jump();
+    int          pin;
+    int          reference;
+    int          jumped;
+    int          count_before;
+    logic [31:0] data;
+    $display("test: PPS phase jump while locked, relock by a PPS_PERIOD write");
+    write_register(PPS_TOLERANCE, TOLERANCE);
+    write_register(PPS_PERIOD, PERIOD);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    pin = cycle + 20;
+    pps_pin_at(pin);
+    pps_pin_at(pin + PERIOD);
+    pps_pin_at(pin + 2 * PERIOD);
+    reference = pin + 2 * PERIOD + 1;
+    wait_cycles(2);
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED before the jump");
+    read_register(PPS_COUNT, data);
+    count_before = int'(data);
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    for (int k = 1; k <= 3; k++) begin
+      jumped = reference + k * PERIOD + PERIOD / 2;
+      fork
+        pps_pin_at(jumped - 1);
+        begin
+          wait_until_cycle(reference + k * PERIOD + TOLERANCE);
+          check(time_pps_count == 32'(count_before + k - 1), $sformatf(
+                "jump %0d: count before the missing decision", k));
+          @(negedge clk);
+          check(
+              time_pps_count == 32'(count_before + k) && time_sample_offset == 32'(8 * (TOLERANCE + 1)),
+              $sformatf("jump %0d: flywheel second after the missing decision", k));
+          wait_until_cycle(jumped + 1);
+          check(time_sample_offset == 32'(8 * (PERIOD / 2 + 1)), $sformatf(
+                "jump %0d: time base moved by the doubled edge", k));
+        end
+      join
+    end
+    read_register(IRQ_STATUS, data);
+    check(data[I_PPS_MISSING] && data[I_PPS_DOUBLED] && !data[I_PPS_ACCEPTED], $sformatf(
+          "IRQ_STATUS after the jump 0x%08h", data));
+    expect_register(STAT + 16'h24, 32'd3, "missing edges after the jump");
+    expect_register(STAT + 16'h28, 32'd3, "doubled edges after the jump");
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED after the jump");
+
+    // Relock on the new phase
+    write_register(PPS_PERIOD, PERIOD);
+    check(last_access_cycle < reference + 4 * PERIOD, "PPS_PERIOD write too late");
+    expect_status_bit(S_PPS_LOCKED, 1'b0, "PPS_LOCKED after the PPS_PERIOD write");
+    expect_register(PPS_COUNT, 32'(count_before + 3), "PPS_COUNT after the PPS_PERIOD write");
+    write_register(IRQ_STATUS, 32'h3FF);
+    for (int k = 4; k <= 6; k++) begin
+      jumped = reference + k * PERIOD + PERIOD / 2;
+      fork
+        pps_pin_at(jumped - 1);
+        begin
+          wait_until_cycle(jumped - 1);
+          check(
+              time_pps_count == 32'(count_before + 3) && time_sample_offset == 32'(8 * (
+              jumped - 1 - reference - 3 * PERIOD)),
+              $sformatf("relock edge %0d: free-running time base", k));
+          @(negedge clk);
+          if (k == 6) begin
+            check(time_pps_count == 32'(count_before + 4) && time_sample_offset == 32'd0,
+                  "time at the first accepted edge on the new phase");
+          end
+        end
+      join
+      wait_cycles(2);
+      read_register(IRQ_STATUS, data);
+      check(data[I_PPS_ACCEPTED] == (k == 6) && !data[I_PPS_MISSING] && !data[I_PPS_DOUBLED],
+            $sformatf("relock edge %0d: IRQ_STATUS 0x%08h", k, data));
+      expect_status_bit(S_PPS_LOCKED, k == 6, $sformatf("PPS_LOCKED after relock edge %0d", k));
+    end
+    expect_register(STAT + 16'h24, 32'd3, "missing edges after the relock");
+    expect_register(STAT + 16'h28, 32'd3, "doubled edges after the relock");
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
   // TABLE ACCESS BOUND
   // Access cycle a puts the request on the port from a+1. An answer in cycle
   // a+64 or earlier completes the access one cycle later, and without one the
@@ -1531,6 +1618,7 @@ module tb_kfs_ctrl;
     test_start_pending();
     test_pps();
     test_pps_start_races();
+    test_pps_phase_jump();
     test_w1c_irq_stats();
     test_reset_mid_traffic(1'b0);
     test_reset_mid_traffic(1'b1);

@@ -50,6 +50,8 @@ run "${log2_points}" fifo_overflow 5
 run "${log2_points}" source_abort 6
 run "${log2_points}" source_abort 7
 run "${log2_points}" burstless_abort 13
+run "${log2_points}" stray_response 14
+run "${log2_points}" irq_settings 15
 run "${log2_points}" axi_error 8
 run "${log2_points}" reset 9
 run 14 throughput 10

@@ -126,6 +126,10 @@ module tb_dma;
   bit expect_no_drop = 1'b0;
   bit expect_drops = 1'b0;
   int unsigned error_bursts = 0;  // errors to inject when 32 bursts are outstanding
+  int unsigned stray_responses = 0;  // OKAY responses to inject with no burst outstanding
+  longint unsigned stray_after = 0;
+  bit irq_monitor = 1'b1;  // generic coalescing checks, off where a test changes the settings
+  bit irq_sequence_done = 1'b0;
   longint unsigned error_after = 0;
   longint unsigned reset_at = 0;
   int unsigned irq_count_setting[RINGS] = '{3, 5};
@@ -351,14 +355,14 @@ module tb_dma;
     logic [1:0]      resp;
   } b_t;
 
-  word_t           memory                [longint unsigned];
-  aw_t             aw_queue              [    $];
-  b_t              b_queue               [    $];
+  word_t           memory                                                        [longint unsigned];
+  aw_t             aw_queue                                                      [    $];
+  b_t              b_queue                                                       [    $];
   int unsigned     w_beat = 0;
   int unsigned     aw_index = 0;
   int unsigned     slave_outstanding = 0;
-  int unsigned     ring_outstanding      [RINGS] = '{0, 0};
-  int              burst_ring_queue      [    $];
+  int unsigned     ring_outstanding                                              [RINGS] = '{0, 0};
+  int              burst_ring_queue                                              [    $];
   longint unsigned last_b_due = 0;
   int unsigned     errors_injected = 0;
   int unsigned     errors_seen = 0;
@@ -366,6 +370,9 @@ module tb_dma;
   int unsigned     split_ring_end = 0;
   int unsigned     max_outstanding = 0;
   bit              error_armed = 1'b0;
+  int unsigned     strays_injected = 0;
+  bit              stray_active = 1'b0;  // BVALID shows a response with no burst
+  bit              stray_start;
 
   function automatic int ring_of(longint unsigned addr);
     for (int r = 0; r < RINGS; r++) begin
@@ -466,7 +473,11 @@ module tb_dma;
       end
 
       // Response
-      if (bvalid && bready) begin
+      stray_start = 1'b0;
+      if (bvalid && bready && stray_active) begin
+        stray_active = 1'b0;
+        bvalid <= 1'b0;
+      end else if (bvalid && bready) begin
         int r;
         r = burst_ring_queue.pop_front();
         bvalid <= 1'b0;
@@ -484,11 +495,22 @@ module tb_dma;
           )) begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
+      end else if (!bvalid && slave_outstanding == 0 && strays_injected < stray_responses
+                   && cycle > stray_after) begin
+        // AWREADY is held low with it, so no burst is accepted in its handshake cycle
+        bvalid <= 1'b1;
+        bresp  <= 2'b00;
+        stray_active = 1'b1;
+        stray_start  = 1'b1;
+        strays_injected++;
+        stray_after = cycle + 8000;
+        $display("note @%0d: response injected with no burst outstanding", cycle + 1);
       end
 
       awready <= ($unsigned(
           $random(slave_seed)
-      ) % 100) >= aw_low_percent && !(cycle >= aw_stall_from && cycle < aw_stall_to);
+      ) % 100) >= aw_low_percent && !(cycle >= aw_stall_from && cycle < aw_stall_to) &&
+          !stray_start && !stray_active;
       wready <= ($unsigned($random(slave_seed)) % 100) >= w_low_percent;
     end
   end
@@ -601,6 +623,7 @@ module tb_dma;
   int unsigned irq_pending_published[RINGS];
   longint unsigned irq_first_publish[RINGS];
   int unsigned irq_seen[RINGS];
+  longint unsigned irq_cycles[RINGS][$];
 
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
@@ -612,6 +635,7 @@ module tb_dma;
         end
         if (irq[r]) begin
           irq_seen[r]++;
+          irq_cycles[r].push_back(cycle);
           if (irq_pending_published[r] == 0)
             fail($sformatf("ring %0d interrupt with nothing published", r));
           irq_pending_published[r] = 0;
@@ -620,12 +644,12 @@ module tb_dma;
           if (irq_pending_published[r] == 0) irq_first_publish[r] = cycle;
           irq_pending_published[r]++;
         end
-        if (irq_pending_published[r] > irq_count_setting[r] + 1) begin
+        if (irq_monitor && irq_pending_published[r] > irq_count_setting[r] + 1) begin
           fail($sformatf("ring %0d no interrupt after %0d publications", r, irq_pending_published[r]
                ));
           irq_pending_published[r] = 0;
         end
-        if (irq_timeout_setting[r] != 0 && irq_pending_published[r] != 0
+        if (irq_monitor && irq_timeout_setting[r] != 0 && irq_pending_published[r] != 0
             && cycle > irq_first_publish[r] + irq_timeout_setting[r] + 4) begin
           fail($sformatf("ring %0d interrupt timeout missed", r));
           irq_pending_published[r] = 0;
@@ -732,6 +756,23 @@ module tb_dma;
         expect_no_drop   = 1'b1;
         max_cycles       = 400000;
       end
+      "stray_response": begin
+        records_per_ring = '{40, 80};
+        beats_max        = '{8, 40};
+        record_gap_min   = '{200, 100};
+        record_gap_max   = '{1200, 600};
+        latency_max      = 200;
+        stray_responses  = 2;
+        stray_after      = 3000;
+      end
+      "irq_settings": begin
+        records_per_ring    = '{6, 10};
+        beats_max           = '{8, 40};
+        record_gap_max      = '{300, 200};
+        irq_count_setting   = '{1000, 1000};
+        irq_timeout_setting = '{0, 0};
+        irq_monitor         = 1'b0;
+      end
       "reset": begin
         records_per_ring = '{60, 120};
         beats_max        = '{8, 40};
@@ -774,11 +815,13 @@ module tb_dma;
 
     fork
       begin
-        if (full_rate) rate_source(0);
+        if (test_name == "irq_settings") irq_settings_sequence();
+        else if (full_rate) rate_source(0);
         else random_source(0);
       end
       begin
-        if (full_rate) rate_source(1);
+        if (test_name == "irq_settings");
+        else if (full_rate) rate_source(1);
         else random_source(1);
       end
       begin
@@ -790,7 +833,7 @@ module tb_dma;
     join_none
 
     // Run until the sources finish and every response and record has settled
-    while (!(sources_done[0] && sources_done[1])) begin
+    while (!(sources_done[0] && sources_done[1]) || (test_name == "irq_settings" && !irq_sequence_done)) begin
       @(posedge clk);
       if (cycle > max_cycles) break;
     end
@@ -806,6 +849,98 @@ module tb_dma;
     end
     finish_test();
   end
+
+  // INTERRUPT SETTINGS CHANGED WHILE RECORDS WAIT
+  // A ring's settings reach the DMA in cycle w and its registered copy in
+  // w+1, so a request that the new settings make due pulses in w+2. The
+  // timer of a count runs from the published event of its first record.
+  task automatic wait_settled();
+    longint unsigned quiet = 0;
+    while (quiet < 2000 && cycle <= max_cycles) begin
+      @(posedge clk);
+      if (awvalid || wvalid || bvalid || slave_outstanding != 0 || head[0] != tail_offset[0]
+          || head[1] != tail_offset[1] || published_event != 0 || dropped_event != 0)
+        quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  task automatic set_irq(int unsigned r, int unsigned count, int unsigned timeout,
+                         output longint unsigned w);
+    @(negedge clk);
+    w = cycle + 1;
+    @(posedge clk);
+    ring_setup[r].irq_count   <= 16'(count);
+    ring_setup[r].irq_timeout <= timeout;
+    irq_count_setting[r]   = count;
+    irq_timeout_setting[r] = timeout;
+  endtask
+
+  // The first pulse of ring r at or after cycle from must be in cycle expected
+  task automatic expect_irq(int unsigned r, longint unsigned from, longint unsigned expected,
+                            string what);
+    longint unsigned seen = 0;
+    while (cycle < expected + 50) @(posedge clk);
+    foreach (irq_cycles[r][i]) begin
+      if (irq_cycles[r][i] >= from) begin
+        seen = irq_cycles[r][i];
+        break;
+      end
+    end
+    if (seen != expected)
+      fail($sformatf("ring %0d %s: interrupt at %0d, expected %0d", r, what, seen, expected));
+  endtask
+
+  task automatic irq_settings_sequence();
+    longint unsigned w;
+    longint unsigned first;
+    int unsigned     timeout;
+    int unsigned     pending;
+
+    // Records wait under a count of 1000 and no timeout
+    fork
+      random_source(0);
+      random_source(1);
+    join
+    wait_settled();
+    if (irq_cycles[0].size() != 0 || irq_cycles[1].size() != 0)
+      fail("interrupt before the settings changed");
+    if (irq_pending_published[0] == 0 || irq_pending_published[1] < 3)
+      fail("too few records waiting");
+
+    // Count lowered below the records waiting
+    set_irq(1, 2, 0, w);
+    expect_irq(1, w, w + 2, "count lowered");
+    // Timeout set below the time the records have waited
+    if (cycle < irq_first_publish[0] + 100) fail("records waited too briefly");
+    set_irq(0, 1000, 100, w);
+    expect_irq(0, w, w + 2, "timeout lowered");
+
+    // A second batch waits under a count of 1000 and no timeout
+    set_irq(0, 1000, 0, w);
+    set_irq(1, 1000, 0, w);
+    records_per_ring = '{4, 6};
+    fork
+      random_source(0);
+      random_source(1);
+    join
+    wait_settled();
+
+    // Timeout set beyond the time the records have waited counts from the first record
+    first   = irq_first_publish[0];
+    timeout = int'(cycle - first) + 600;
+    set_irq(0, 1000, timeout, w);
+    expect_irq(0, w, first + timeout + 1, "timeout raised");
+    // Count raised above the records waiting, then written 0, which acts as 1
+    pending = irq_pending_published[1];
+    set_irq(1, pending + 5, 0, w);
+    while (cycle < w + 1000) @(posedge clk);
+    if (irq_cycles[1][$] >= w) fail("ring 1 interrupt after the count was raised");
+    if (irq_pending_published[1] != pending) fail("ring 1 count changed without a record");
+    set_irq(1, 0, 0, w);
+    expect_irq(1, w, w + 2, "count written 0");
+    irq_sequence_done = 1'b1;
+  endtask
 
   // Reset in mid-traffic, then the host starts both rings again
   task automatic mid_traffic_reset();
@@ -856,10 +991,18 @@ module tb_dma;
       fail("no 4 KB or ring-end split");
     if (abort_percent[0] != 0 && aborted_count[0] + aborted_count[1] == 0)
       fail("no source abort happened");
-    if (error_bursts != 0) begin
+    if (error_bursts != 0 || stray_responses != 0) begin
       if (errors_injected != error_bursts)
         fail($sformatf("only %0d errors injected", errors_injected));
-      if (errors_seen != errors_injected) fail("error events disagree with injected errors");
+      if (strays_injected != stray_responses)
+        fail($sformatf("only %0d responses without a burst injected", strays_injected));
+      if (errors_seen != errors_injected + strays_injected)
+        fail($sformatf(
+             "%0d error events for %0d error responses and %0d without a burst",
+             errors_seen,
+             errors_injected,
+             strays_injected
+             ));
       if (published_after_error == 0) fail("nothing published after the error");
     end else if (errors_seen != 0) begin
       fail("unexpected error event");
