@@ -264,6 +264,14 @@ bursts are OKAY, so every record that was unpublished at the error is
 discarded. The host sees the error through the event, which control counts and
 turns into an interrupt.
 
+A write response in a cycle in which no accepted burst waits for a response is
+a protocol error of the slave. The DMA handles it as an error response,
+whatever its BRESP, with the steps above. It answers no burst, so it neither
+publishes nor lowers the outstanding count, which therefore never goes below
+zero. An AW handshake in the same cycle does not count as outstanding for it,
+because a slave may answer a burst only after its last W beat, and the DMA
+sends W beats only after the AW handshake.
+
 Interrupt coalescing
 --------------------
 
@@ -273,6 +281,20 @@ pulse on ``dma_ctrl_irq[r]`` is raised when that count reaches
 cycles have passed since the first publication the count holds. The pulse
 comes one cycle after the condition, and the count and timer restart then. A
 publication on the cycle of the pulse starts the next count.
+
+The timer of a count reads 0 in the cycle of the ``dma_ctrl_published_event``
+pulse of its first record and rises by one per cycle, whether or not a timeout
+is set. It wraps at 2^32. With first record f and timeout T, the condition
+holds from cycle f+T and the pulse is in cycle f+T+1.
+
+The DMA keeps a copy of ``irq_count`` and ``irq_timeout`` that follows
+``ring[r]`` one cycle later, and the condition is evaluated on that copy in
+every cycle, also for records already counted. A new value on ``ring[r]`` from
+cycle w acts from cycle w+1, and neither the count nor its timer restarts. So
+a count lowered to the number of records waiting or below, a count of 0, or a
+timeout lowered to the timer's value in cycle w+1 or below, gives a pulse in
+cycle w+2. A raised count or timeout leaves the records waiting for the new
+limit, and a timeout written 0 leaves them for the count alone.
 
 Events
 ------
@@ -323,6 +345,12 @@ Test                What it adds
                     bursts outstanding from both rings
 ``reset``           reset in mid-traffic, AXI valids checked low during reset
                     and in the first cycle after it, then both rings restarted
+``stray_response``  two OKAY responses while no burst is outstanding, with
+                    AWREADY low in their cycle; each must give one error
+                    event, publish nothing and be recovered from
+``irq_settings``    records wait under a count of 1000 and no timeout, then the
+                    count is lowered, the timeout lowered and raised, the count
+                    raised and written 0; every pulse is checked to its cycle
 ``throughput``      LOG2_POINTS 14, ring 1 at 4 bytes per cycle and ring 0
                     integrator dumps at L = 64, with 40% ready-low and late
                     responses; no drop allowed
@@ -335,6 +363,7 @@ Test and seed                      Published (0 / 1)   Dropped (0 / 1)   Outstan
 =================================  ==================  ================  ===========
 ``random`` 1                       60 / 120            0 / 0             up to 16
 ``axi_error`` 8                    64 / 130            236 / 470         32 at both errors
+``stray_response`` 14              39 / 80             1 / 0             0 at both responses
 ``throughput`` 10, LOG2_POINTS 14  2 / 128             0 / 0             up to 32
 =================================  ==================  ================  ===========
 

@@ -276,6 +276,20 @@ RINGr_IRQ_TIMEOUT   [31:0]   ``irq_timeout``                   0
 Base and size are refused while the ring's enable bit is set, so the geometry
 never changes under the DMA. Bits [11:0] of BASE_LO and SIZE read as 0.
 
+IRQ_COUNT and IRQ_TIMEOUT may be written at any time, also while published
+records wait for their interrupt request. A write with access cycle a drives
+the new value to the DMA from cycle a+1, and the DMA applies it from cycle
+a+2 to the records already counted, without restarting the count or its
+timer (Output DMA note, Interrupt coalescing). So:
+
+* a count at or below the number of records waiting, or 0, raises a request
+  that pulses ``dma_ctrl_irq[r]`` in cycle a+3 and sets IRQ_STATUS.RINGr from
+  cycle a+4,
+* a timeout that is not 0 and not above the timer of the waiting records in
+  cycle a+2 does the same,
+* a larger count or timeout leaves the records waiting for the new limit, and
+  a timeout of 0 leaves them for the count alone.
+
 Interrupts
 ~~~~~~~~~~
 
@@ -321,7 +335,7 @@ Address  Name                      Counts
 0x0408   STAT_PUBLISHED1           records published on ring 1
 0x040C   STAT_DROPPED0             records of ring 0 dropped, for any reason
 0x0410   STAT_DROPPED1             records of ring 1 dropped, for any reason
-0x0414   STAT_AXI_ERRORS           write responses with BRESP 2 or 3
+0x0414   STAT_AXI_ERRORS           write responses with BRESP 2 or 3, or with no burst outstanding
 0x0418   STAT_ZERO_FILLED          zero-filled pin beats of a run
 0x041C   STAT_OVERRANGE            overrange samples, 0 to 16 per beat
 0x0420   STAT_PATTERN_ERRORS       pin beats that fail the alignment-pattern check
@@ -347,7 +361,9 @@ beat of the run:
   the records begun on it. A drop can be counted a few cycles after its cause,
   because the DMA queues drops and reports one per cycle (Output DMA note,
   Events).
-* STAT_AXI_ERRORS adds 1 per error response, also during recovery.
+* STAT_AXI_ERRORS adds 1 per error response, also during recovery. A write
+  response with no burst outstanding counts as an error response (Output DMA
+  note, AXI error).
 * STAT_ZERO_FILLED adds 1 per pin beat u of a run with ``adc_x_valid`` or
   ``adc_y_valid`` low while the test source is off, in cycle u+8. A beat with
   both lanes low counts once.
@@ -507,6 +523,19 @@ one was missing. T should stay below P/2.
 * P = 0 disables the checker. No edge is accepted or flagged, START_PPS is
   refused, and the time base runs free.
 
+A locked checker never unlocks or relocks by itself. After a phase jump of
+the pin by more than T (and less than P-T) every edge falls outside the
+window, so each period brings one missing edge, decided at reference plus
+P+T, and one doubled edge, decided in the edge's cycle. The checker stays
+locked, and the time base keeps the old phase, one second per P cycles. The
+host relocks on the new phase by writing PPS_PERIOD, even with its current
+value. For a write with access cycle a, an edge in cycle a is ignored and
+STATUS.PPS_LOCKED is 0 from cycle a+1. The first edge from cycle a+1 on becomes
+the reference, and the checker locks as it does after reset, so on a steady
+pin the third edge is the first accepted. While the checker is unlocked, no
+edge is missing, the PPS count holds and the sample offset keeps counting 8
+samples per cycle.
+
 Time base
 ~~~~~~~~~
 
@@ -550,20 +579,49 @@ Table windows
 -------------
 
 Each window has an index register and a data register. A data access sends
-one request on the table port with the window's table id, the index and, for
-writes, PWDATA. With the access cycle a, the request is on the port from
-cycle a+1 and is held until the addressed unit answers with done. With done in
-cycle d the access completes in cycle d+1, with the unit's read data and
-PSLVERR set if the unit set error. The request is low again from cycle d+1.
+one request on the table port with the window's table id, a tag, the index
+and, for writes, PWDATA. With the access cycle a, the request is on the port
+from cycle a+1 and is held until the addressed unit answers with done. With
+done in cycle d the access completes in cycle d+1, with the unit's read data
+and PSLVERR set if the unit set error. The request is low again from cycle
+d+1.
 
-Control bounds the wait. If no done comes in cycles a+1 to a+64, control drops
-the request in cycle a+65 and completes the access in that cycle with PSLVERR
-and read data 0, and a done that comes later is ignored. A table access thus
-completes in cycle a+65 at the latest, running, stopped or just after reset.
-For an access that is already waiting when the internal reset is released, a
-is R+3 (see Reset). Each unit answers within a few cycles in every state (the
-unit notes give the timing), so the bound is reached only when a unit fails
-to answer.
+Control broadcasts one request to every unit, and each unit answers on its
+own response port. Both are packed structs of ``kfs_pkg``.
+
+============================  =====  ====================================================
+Field                         Width  Meaning
+============================  =====  ====================================================
+``kfs_table_req_t.valid``     1      a request is on the port, held until the access ends
+``kfs_table_req_t.write``     1      1 for a write
+``kfs_table_req_t.table_id``  2      ``kfs_table_id_e`` of the window
+``kfs_table_req_t.tag``       4      ``TABLE_TAG_W`` bits, new for every request
+``kfs_table_req_t.index``     20     window index
+``kfs_table_req_t.wdata``     32     PWDATA of a write
+``kfs_table_rsp_t.done``      1      one-cycle answer to the request on the port
+``kfs_table_rsp_t.error``     1      the unit refuses the access, valid with done
+``kfs_table_rsp_t.tag``       4      tag of the request that done answers
+``kfs_table_rsp_t.rdata``     32     read data, valid with done
+============================  =====  ====================================================
+
+The tag rises by one, modulo 16, with every request, whatever the window, and
+the first request after reset carries tag 1. A unit returns the tag of the
+request it answers, and it answers only the request on the port, in a cycle
+in which that request is still valid. Control takes a done only
+when its tag equals the tag of the request on the port. A done with another
+tag is ignored, and the access goes on waiting.
+
+Control bounds the wait. If no done with the access's tag comes in cycles a+1
+to a+64, control drops the request in cycle a+65 and completes the access in
+that cycle with PSLVERR and read data 0. A table access thus completes in
+cycle a+65 at the latest, running, stopped or just after reset. For an access
+that is already waiting when the internal reset is released, a is R+3 (see
+Reset). Each unit answers within a few cycles in every state (the unit notes
+give the timing), so the bound is reached only when a unit fails to answer.
+
+A done that comes after its access has timed out carries that access's tag,
+so it is ignored by each of the next 15 requests, including one to the same
+unit, and cannot complete any of them.
 
 After an access without error the index rises by one, so a table can be
 streamed. A refused or timed-out access leaves the index.
@@ -688,6 +746,17 @@ edge                                       edge
 STOP in the cycle of the accepted edge     STOP wins, no start pulse, STATUS bits 0 to 2 clear
 that would start a waiting run
 Table access that no unit answers          PSLVERR in cycle a+65, index unchanged
+Table answer after its access timed out,   ignored, because its tag is not the current one; the
+during a later access                      access waits for its own answer or fails in a+65
+Write response with no burst outstanding   protocol error of the slave, recovered as an error
+                                           response (Output DMA note), counted in
+                                           STAT_AXI_ERRORS and raising IRQ_STATUS.AXI_ERROR
+RINGr_IRQ_COUNT or RINGr_IRQ_TIMEOUT       applied from cycle a+2 to the records already
+written while records wait for their       counted; a limit already reached pulses
+interrupt                                  ``dma_ctrl_irq[r]`` in cycle a+3 (see Rings)
+PPS phase jump against a locked checker    the checker stays locked, flags one missing and one
+                                           doubled edge per period and relocks only after a
+                                           PPS_PERIOD write (see Checker)
 W1C against an event on the same bit       event wins, the bit stays set
 STATS_CLEAR against an event               counter restarts at that cycle's increment
 Base or size write with the ring enabled   refused with PSLVERR
