@@ -174,6 +174,10 @@ module kfs_dma_axi_write
   write_entry_t          write_head;
   response_entry_t       response_head;
 
+  // No accepted burst waits for a response. Kept as a flop so that the
+  // response path does not compare the pointers.
+  logic                  response_empty_q;
+
   assign write_head    = write_queue_q[write_rd_ptr_q[4:0]];
   assign response_head = response_queue_q[response_rd_ptr_q[4:0]];
 
@@ -190,7 +194,9 @@ module kfs_dma_axi_write
       write_rd_ptr_q    <= '0;
       response_wr_ptr_q <= '0;
       response_rd_ptr_q <= '0;
+      response_empty_q  <= 1'b1;
     end else begin
+      response_empty_q <= response_wr_ptr_q + 6'(aw_fire) == response_rd_ptr_q + 6'(b_fire && !b_stray);
       if (aw_fire) begin
         write_wr_ptr_q    <= write_wr_ptr_q + 6'd1;
         response_wr_ptr_q <= response_wr_ptr_q + 6'd1;
@@ -304,7 +310,7 @@ module kfs_dma_axi_write
 
   // A response with no accepted burst waiting for it is a slave protocol
   // error, recovered like an error response and never counted against a burst.
-  assign b_stray      = b_fire && response_wr_ptr_q == response_rd_ptr_q;
+  assign b_stray      = b_fire && response_empty_q;
   assign b_error      = b_fire && (m_axi_bresp[1] || b_stray);
   assign m_axi_bready = bready_q;
 

@@ -162,6 +162,10 @@ module kfs_dma_checker
   a_stray_publishes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) stray_response |-> publish == '0);
 
+  a_stray_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kfs_dma.u_axi_write.response_empty_q == (accepted == 0));
+
   a_stray_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       stray_response |=> kfs_dma.dma_ctrl_axi_error_event);
