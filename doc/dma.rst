@@ -291,9 +291,9 @@ The DMA keeps a copy of ``irq_count`` and ``irq_timeout`` that follows
 ``ring[r]`` one cycle later, and the condition is evaluated on that copy in
 every cycle, also for records already counted. A new value on ``ring[r]`` from
 cycle w acts from cycle w+1, and neither the count nor its timer restarts. So
-a count lowered to the number of records waiting or below, a count of 0, or a
+a count lowered to the number of records waiting or below (0 acts as 1), or a
 timeout lowered to the timer's value in cycle w+1 or below, gives a pulse in
-cycle w+2. A raised count or timeout leaves the records waiting for the new
+cycle w+2 while at least one record waits. A raised count or timeout leaves the records waiting for the new
 limit, and a timeout written 0 leaves them for the count alone.
 
 Events

@@ -282,9 +282,9 @@ the new value to the DMA from cycle a+1, and the DMA applies it from cycle
 a+2 to the records already counted, without restarting the count or its
 timer (Output DMA note, Interrupt coalescing). So:
 
-* a count at or below the number of records waiting, or 0, raises a request
-  that pulses ``dma_ctrl_irq[r]`` in cycle a+3 and sets IRQ_STATUS.RINGr from
-  cycle a+4,
+* a count at or below the number of records waiting (0 acts as 1) raises a
+  request that pulses ``dma_ctrl_irq[r]`` in cycle a+3 and sets
+  IRQ_STATUS.RINGr from cycle a+4,
 * a timeout that is not 0 and not above the timer of the waiting records in
   cycle a+2 does the same,
 * a larger count or timeout leaves the records waiting for the new limit, and
