@@ -298,17 +298,29 @@ module tb_kfs_ctrl;
   end
 
   // STUB TABLE RESPONDERS
-  int          table_delay = 3;
-  bit   [ 2:0] table_refuse = '0;
-  logic [31:0] table_memory          [3][int];
-  int          table_wait = 0;
-  bit          table_answered = 1'b0;
-  int          table_requests = 0;
+  int                    table_delay = 3;
+  bit             [ 2:0] table_refuse = '0;
+  logic           [31:0] table_memory          [3][int];
+  int                    table_wait = 0;
+  bit                    table_answered = 1'b0;
+  int                    table_requests = 0;
+
+  // A late answer, driven in cycle late_cycle whatever the port shows
+  int                    late_cycle = -1;
+  kfs_table_rsp_t        late_answer;
+  kfs_table_id_e         late_unit;
 
   always @(posedge clk) begin
     ingress_rsp    <= '0;
     pfb_rsp        <= '0;
     filterbank_rsp <= '0;
+    if (cycle + 1 == late_cycle) begin
+      unique case (late_unit)
+        TABLE_PFB_COEF: pfb_rsp <= late_answer;
+        TABLE_FB_GAIN: filterbank_rsp <= late_answer;
+        default: ingress_rsp <= late_answer;
+      endcase
+    end
     if (!table_req.valid) begin
       table_wait     <= 0;
       table_answered <= 1'b0;
@@ -320,6 +332,7 @@ module tb_kfs_ctrl;
         unit         = int'(table_req.table_id);
         answer.done  = 1'b1;
         answer.error = table_refuse[unit];
+        answer.tag   = table_req.tag;
         answer.rdata = 32'hDEAD_0000 | 32'(table_req.index);
         if (!table_refuse[unit]) begin
           if (table_req.write) begin
@@ -746,6 +759,79 @@ module tb_kfs_ctrl;
     table_delay = 3;
     write_register(PFB_COEF_INDEX, 32'd0);
     write_register(FB_GAIN_INDEX, 32'd0);
+    write_register(HISTOGRAM_INDEX, 32'd0);
+  endtask
+
+  // LATE TABLE ANSWER
+  // An answer that comes after its access has timed out carries the tag of
+  // that access, so it must not complete a later access to the same unit.
+  task automatic late_answer_at(input int delay, input logic [TABLE_TAG_W-1:0] tag, input bit error,
+                                input logic [31:0] rdata,
+                                output logic [TABLE_TAG_W-1:0] request_tag);
+    do @(negedge clk); while (!table_req.valid);
+    request_tag       = table_req.tag;
+    late_answer       = '0;
+    late_answer.done  = 1'b1;
+    late_answer.error = error;
+    late_answer.tag   = tag;
+    late_answer.rdata = rdata;
+    late_unit         = TABLE_HISTOGRAM;
+    late_cycle        = cycle + delay;
+  endtask
+
+  task automatic test_table_late_answer();
+    logic [           31:0] data;
+    logic                   error;
+    logic [TABLE_TAG_W-1:0] timed_out_tag;
+    logic [TABLE_TAG_W-1:0] answered_tag;
+    logic [TABLE_TAG_W-1:0] tag;
+    $display("test: late table answer ignored");
+    write_register(HISTOGRAM_INDEX, 32'd5);
+
+    // The unit does not answer, the access times out
+    table_delay = NEVER;
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      begin
+        do @(negedge clk); while (!table_req.valid);
+        timed_out_tag = table_req.tag;
+      end
+    join
+    check(error && data == 32'd0, "unanswered access did not fail");
+
+    // Its answer, a refusal, comes four cycles into the next access, which
+    // the unit answers 20 cycles in
+    table_delay = 20;
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      late_answer_at(3, timed_out_tag, 1'b1, 32'hBAD0_0001, answered_tag);
+    join
+    late_cycle = -1;
+    check_equal(64'(answered_tag), 64'(TABLE_TAG_W'(timed_out_tag + 1'b1)),
+                "tag of the next access");
+    check(!error && data == 32'hDEAD_0005, $sformatf(
+          "late refusal taken: PSLVERR %0b data 0x%08h", error, data));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 23),
+                "completion against a late answer");
+    expect_register(HISTOGRAM_INDEX, 32'd6, "index after the late answer");
+
+    // A second answer to the completed access, while the unit stays silent,
+    // leaves the access to its timeout
+    table_delay = NEVER;
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      late_answer_at(10, answered_tag, 1'b0, 32'hBAD0_0002, tag);
+    join
+    late_cycle = -1;
+    check(error && data == 32'd0, $sformatf(
+          "repeated answer taken: PSLVERR %0b data 0x%08h", error, data));
+    check_equal(64'(last_access_cycle), 64'(access_begin_cycle + 65),
+                "completion against a repeated answer");
+    expect_register(HISTOGRAM_INDEX, 32'd6, "index after the repeated answer");
+
+    // The access after that completes as usual
+    table_delay = 3;
+    expect_register(HISTOGRAM_DATA, 32'hDEAD_0006, "read after the late answers");
     write_register(HISTOGRAM_INDEX, 32'd0);
   endtask
 
@@ -1326,6 +1412,93 @@ module tb_kfs_ctrl;
     write_register(CONTROL, CMD_STATS_CLEAR);
   endtask
 
+  // PPS PHASE JUMP
+  // Edges that jump half a period stay outside the window of a locked
+  // checker, so each period brings one missing and one doubled edge and the
+  // time base keeps the old phase. A PPS_PERIOD write unlocks the checker,
+  // and the third edge on the new phase is the first accepted.
+  task automatic test_pps_phase_jump();
+    int          pin;
+    int          reference;
+    int          jumped;
+    int          count_before;
+    logic [31:0] data;
+    $display("test: PPS phase jump while locked, relock by a PPS_PERIOD write");
+    write_register(PPS_TOLERANCE, TOLERANCE);
+    write_register(PPS_PERIOD, PERIOD);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    pin = cycle + 20;
+    pps_pin_at(pin);
+    pps_pin_at(pin + PERIOD);
+    pps_pin_at(pin + 2 * PERIOD);
+    reference = pin + 2 * PERIOD + 1;
+    wait_cycles(2);
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED before the jump");
+    read_register(PPS_COUNT, data);
+    count_before = int'(data);
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    for (int k = 1; k <= 3; k++) begin
+      jumped = reference + k * PERIOD + PERIOD / 2;
+      fork
+        pps_pin_at(jumped - 1);
+        begin
+          wait_until_cycle(reference + k * PERIOD + TOLERANCE);
+          check(time_pps_count == 32'(count_before + k - 1), $sformatf(
+                "jump %0d: count before the missing decision", k));
+          @(negedge clk);
+          check(
+              time_pps_count == 32'(count_before + k) && time_sample_offset == 32'(8 * (TOLERANCE + 1)),
+              $sformatf("jump %0d: flywheel second after the missing decision", k));
+          wait_until_cycle(jumped + 1);
+          check(time_sample_offset == 32'(8 * (PERIOD / 2 + 1)), $sformatf(
+                "jump %0d: time base moved by the doubled edge", k));
+        end
+      join
+    end
+    read_register(IRQ_STATUS, data);
+    check(data[I_PPS_MISSING] && data[I_PPS_DOUBLED] && !data[I_PPS_ACCEPTED], $sformatf(
+          "IRQ_STATUS after the jump 0x%08h", data));
+    expect_register(STAT + 16'h24, 32'd3, "missing edges after the jump");
+    expect_register(STAT + 16'h28, 32'd3, "doubled edges after the jump");
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED after the jump");
+
+    // Relock on the new phase
+    write_register(PPS_PERIOD, PERIOD);
+    check(last_access_cycle < reference + 4 * PERIOD, "PPS_PERIOD write too late");
+    expect_status_bit(S_PPS_LOCKED, 1'b0, "PPS_LOCKED after the PPS_PERIOD write");
+    expect_register(PPS_COUNT, 32'(count_before + 3), "PPS_COUNT after the PPS_PERIOD write");
+    write_register(IRQ_STATUS, 32'h3FF);
+    for (int k = 4; k <= 6; k++) begin
+      jumped = reference + k * PERIOD + PERIOD / 2;
+      fork
+        pps_pin_at(jumped - 1);
+        begin
+          wait_until_cycle(jumped - 1);
+          check(
+              time_pps_count == 32'(count_before + 3) && time_sample_offset == 32'(8 * (
+              jumped - 1 - reference - 3 * PERIOD)),
+              $sformatf("relock edge %0d: free-running time base", k));
+          @(negedge clk);
+          if (k == 6) begin
+            check(time_pps_count == 32'(count_before + 4) && time_sample_offset == 32'd0,
+                  "time at the first accepted edge on the new phase");
+          end
+        end
+      join
+      wait_cycles(2);
+      read_register(IRQ_STATUS, data);
+      check(data[I_PPS_ACCEPTED] == (k == 6) && !data[I_PPS_MISSING] && !data[I_PPS_DOUBLED],
+            $sformatf("relock edge %0d: IRQ_STATUS 0x%08h", k, data));
+      expect_status_bit(S_PPS_LOCKED, k == 6, $sformatf("PPS_LOCKED after relock edge %0d", k));
+    end
+    expect_register(STAT + 16'h24, 32'd3, "missing edges after the relock");
+    expect_register(STAT + 16'h28, 32'd3, "doubled edges after the relock");
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
   // TABLE ACCESS BOUND
   // Access cycle a puts the request on the port from a+1. An answer in cycle
   // a+64 or earlier completes the access one cycle later, and without one the
@@ -1438,12 +1611,14 @@ module tb_kfs_ctrl;
     test_read_write();
     test_errors();
     test_tables();
+    test_table_late_answer();
     test_commit();
     test_stop_commit();
     test_arm_stopped();
     test_start_pending();
     test_pps();
     test_pps_start_races();
+    test_pps_phase_jump();
     test_w1c_irq_stats();
     test_reset_mid_traffic(1'b0);
     test_reset_mid_traffic(1'b1);
