@@ -176,7 +176,8 @@ Bit   Name          Action
 8     STATS_CLEAR   clear every statistics counter; may be combined with one command
 ====  ============  ==================================================================
 
-"Stopped" means that STATUS bits 0 to 2 are all 0.
+"Stopped" means that STATUS bits 0 to 2 are all 0. A refused CONTROL write
+changes nothing, so a STATS_CLEAR that it carries is dropped as well.
 
 STATUS:
 
@@ -471,10 +472,12 @@ a+1 or later.
   ``ctrl_ingress_commit_spectrum`` = A, COMMIT_PENDING and COMMIT_ARMED are
   set, and LATE_ARM is cleared.
 
-Arming while stopped is allowed for any A. The ingress takes the commit on
-spectrum A of the next run, including A = 0, and an A inside the PFB warm-up
-also works because each unit switches on the first frame it sees with a new
-count.
+Arming while the ingress is not running (STATUS.INGRESS_RUNNING is 0) is
+allowed for any A. After a STOP the ingress still runs to the end of its
+spectrum, and until then the late rule above applies. The ingress takes the
+commit on spectrum A of the next run, including A = 0, and an A inside the PFB
+warm-up also works because each unit switches on the first frame it sees with
+a new count.
 
 The ingress takes the commit in the cycle it decides spectrum A and pulses
 ``ingress_ctrl_commit_taken``. From the next cycle ``commit_armed`` is low,
