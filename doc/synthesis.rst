@@ -41,6 +41,10 @@ below three stops elaboration. The three cycles are spent as follows.
   one-hot select, and its result is registered. That register loads only for
   a read, which gives the hold behaviour.
 
+The row select, the read register and any extra output registers sit in
+``kfs_ram_read_mux``, which both wrappers instantiate. The flop form feeds it
+its array word as a single tile row.
+
 Without ``KFS_ASAP7_MACROS``, and for arrays of 4,096 bits or less, the array
 is made of flops with the same three registers and the same behaviour, so
 simulation and synthesis agree cycle for cycle.
@@ -69,8 +73,8 @@ the flow's work area for each unit is ``build/synth/<unit>/``.
   The shape case in the macro shims names every shape, and slang refuses the
   shim if any of them is undefined, even in a branch that is not taken.
 - The file list of a unit is ``kfs_pkg``, ``kfs_macro_pkg``, the two macro
-  shims and the two RAM wrappers, followed by the unit's own lines of
-  ``rtl/kfs.f``.
+  shims, the two RAM wrappers and their read multiplexer
+  (``kfs_ram_read_mux``), followed by the unit's own lines of ``rtl/kfs.f``.
 - The flow's memory check is left at its default of 4,096 bits, so an array
   over that size that does not go through a wrapper stops the unit.
 

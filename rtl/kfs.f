@@ -1,6 +1,7 @@
 rtl/common/kfs_pkg.sv
 rtl/common/kfs_ram_sp.sv
 rtl/common/kfs_ram_1r1w.sv
+rtl/common/kfs_ram_read_mux.sv
 rtl/common/kfs_rst_sync.sv
 rtl/ingress/kfs_ingress.sv
 rtl/ingress/kfs_ingress_diode.sv

@@ -19,6 +19,7 @@ common_files=(
   rtl/common/kfs_ram_rf_macro.sv
   rtl/common/kfs_ram_sp.sv
   rtl/common/kfs_ram_1r1w.sv
+  rtl/common/kfs_ram_read_mux.sv
 )
 
 # FLOW CALL

@@ -14,25 +14,11 @@ module kfs_ram_1r1w #(
     input  logic [ WIDTH-1:0] wr_data
 );
 
-  // Port register, array and read register take one cycle each
-  localparam int unsigned MinReadLatency = 3;
-  localparam int unsigned ExtraStages = (READ_LATENCY > MinReadLatency) ? READ_LATENCY - MinReadLatency : 0;
-
-  if (READ_LATENCY < MinReadLatency) begin : g_latency_check
-    $error(
-        "kfs_ram_1r1w: READ_LATENCY %0d is below the %0d cycles of the tiling",
-        READ_LATENCY,
-        MinReadLatency
-    );
-  end
-
   // A read of the address written in the same cycle is undefined in the
   // register-file macros, so units must never rely on it. Both ports pass the
   // same number of registers, so that rule holds at the wrapper ports as well.
   // The wrapper has no reset. Its pipeline follows the caller's enables within
   // three cycles, so it is flushed while the caller is held in reset.
-  logic [WIDTH-1:0] read_word_q;
-
 `ifdef KFS_ASAP7_MACROS
   localparam bit UseMacros = WIDTH * DEPTH > kfs_macro_pkg::FLOP_ARRAY_MAX;
 
@@ -59,10 +45,6 @@ module kfs_ram_1r1w #(
     localparam int unsigned Groups = RowGroups * ColGroups;
     localparam int unsigned GroupWidth = GroupCols * TileWidth;
 
-    // One-hot row selects are kept per slice of the read word
-    localparam int unsigned SliceWidth = kfs_macro_pkg::READ_SLICE_WIDTH;
-    localparam int unsigned Slices = (WIDTH + SliceWidth - 1) / SliceWidth;
-
     logic [ColGroups*GroupWidth-1:0] wr_data_padded;
     logic [Groups-1:0] group_rd_en_q;
     logic [Groups-1:0][ADDR_W-1:0] group_rd_addr_q;
@@ -70,17 +52,7 @@ module kfs_ram_1r1w #(
     logic [Groups-1:0][ADDR_W-1:0] group_wr_addr_q;
     logic [Groups-1:0][GroupWidth-1:0] group_wr_data_q;
     logic [TileRows-1:0][TileCols*TileWidth-1:0] macro_rd_data;
-    logic [Slices-1:0] slice_read_q;
-    logic [Slices-1:0][RowSelectW-1:0] slice_row_q;
-    logic [Slices-1:0] slice_load_q;
-    logic [Slices-1:0][TileRows-1:0] slice_select_q;
-
-    function automatic logic [RowSelectW-1:0] row_of(logic [ADDR_W-1:0] address);
-      if (TileRows > 1) begin
-        return RowSelectW'(address >> TileAddrW);
-      end
-      return '0;
-    endfunction
+    logic [TileRows-1:0][WIDTH-1:0] tile_rd_data;
 
     assign wr_data_padded = (ColGroups * GroupWidth)'(wr_data);
 
@@ -108,11 +80,11 @@ module kfs_ram_1r1w #(
         kfs_ram_rf_macro #(
             .SHAPE(Shape)
         ) u_macro (
-            .clk    (clk),
-            .rd_en  (group_rd_en_q[Group] && (row_of(group_rd_addr_q[Group]) == RowSelectW'(row))),
+            .clk(clk),
+            .rd_en  (group_rd_en_q[Group] && (RowSelectW'(group_rd_addr_q[Group] >> TileAddrW) == RowSelectW'(row))),
             .rd_addr(TileAddrW'(group_rd_addr_q[Group])),
             .rd_data(macro_rd_data[row][col*TileWidth+:TileWidth]),
-            .wr_en  (group_wr_en_q[Group] && (row_of(group_wr_addr_q[Group]) == RowSelectW'(row))),
+            .wr_en  (group_wr_en_q[Group] && (RowSelectW'(group_wr_addr_q[Group] >> TileAddrW) == RowSelectW'(row))),
             .wr_addr(TileAddrW'(group_wr_addr_q[Group])),
             .wr_data(group_wr_data_q[Group][GroupCol*TileWidth+:TileWidth])
         );
@@ -120,34 +92,24 @@ module kfs_ram_1r1w #(
     end
 
     // READ MULTIPLEXER
-    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-      localparam int unsigned SliceLow = slice * SliceWidth;
-      localparam int unsigned SliceBits = (WIDTH - SliceLow < SliceWidth) ? WIDTH - SliceLow : SliceWidth;
-
-      logic [SliceBits-1:0] slice_word;
-
-      always_ff @(posedge clk) begin
-        slice_read_q[slice] <= rd_en;
-        slice_row_q[slice]  <= row_of(rd_addr);
-        slice_load_q[slice] <= slice_read_q[slice];
-        for (int row = 0; row < TileRows; row++) begin
-          slice_select_q[slice][row] <= (slice_row_q[slice] == RowSelectW'(row));
-        end
-      end
-
-      always_comb begin
-        slice_word = '0;
-        for (int row = 0; row < TileRows; row++) begin
-          slice_word |= macro_rd_data[row][SliceLow+:SliceBits] & {SliceBits{slice_select_q[slice][row]}};
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (slice_load_q[slice]) begin
-          read_word_q[SliceLow+:SliceBits] <= slice_word;
-        end
-      end
+    for (genvar row = 0; row < TileRows; row++) begin : g_tile_rd_data
+      assign tile_rd_data[row] = macro_rd_data[row][WIDTH-1:0];
     end
+
+    kfs_ram_read_mux #(
+        .WIDTH       (WIDTH),
+        .ADDR_W      (ADDR_W),
+        .TILE_ADDR_W (TileAddrW),
+        .TILE_ROWS   (TileRows),
+        .SLICE_WIDTH (kfs_macro_pkg::READ_SLICE_WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_read_mux (
+        .clk       (clk),
+        .read_en   (rd_en),
+        .read_addr (rd_addr),
+        .tile_rdata(tile_rd_data),
+        .rdata     (rd_data)
+    );
 
   end
 `else
@@ -163,7 +125,6 @@ module kfs_ram_1r1w #(
     logic wr_en_q;
     logic [ADDR_W-1:0] wr_addr_q;
     logic [WIDTH-1:0] wr_data_q;
-    logic array_read_q;
     logic [WIDTH-1:0] array_word_q;
 
     always_ff @(posedge clk) begin
@@ -175,7 +136,6 @@ module kfs_ram_1r1w #(
     end
 
     always_ff @(posedge clk) begin
-      array_read_q <= rd_en_q;
       if (wr_en_q) begin
         mem[wr_addr_q] <= wr_data_q;
       end
@@ -184,34 +144,22 @@ module kfs_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (array_read_q) begin
-        read_word_q <= array_word_q;
-      end
-    end
+    // The array word stands in for a single tile row
+    kfs_ram_read_mux #(
+        .WIDTH       (WIDTH),
+        .ADDR_W      (ADDR_W),
+        .TILE_ADDR_W (ADDR_W),
+        .TILE_ROWS   (1),
+        .SLICE_WIDTH (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_read_mux (
+        .clk       (clk),
+        .read_en   (rd_en),
+        .read_addr (rd_addr),
+        .tile_rdata(array_word_q),
+        .rdata     (rd_data)
+    );
 
-  end
-
-  // EXTRA READ STAGES
-  if (ExtraStages == 0) begin : g_no_extra
-    assign rd_data = read_word_q;
-  end else begin : g_extra
-    logic [READ_LATENCY-2:0] read_issued_q;  // bit i: a read was issued i + 1 cycles ago
-    logic [ExtraStages-1:0][WIDTH-1:0] extra_word_q;
-
-    always_ff @(posedge clk) begin
-      read_issued_q <= {read_issued_q[READ_LATENCY-3:0], rd_en};
-      if (read_issued_q[MinReadLatency-1]) begin
-        extra_word_q[0] <= read_word_q;
-      end
-      for (int stage = 1; stage < ExtraStages; stage++) begin
-        if (read_issued_q[MinReadLatency-1+stage]) begin
-          extra_word_q[stage] <= extra_word_q[stage-1];
-        end
-      end
-    end
-
-    assign rd_data = extra_word_q[ExtraStages-1];
   end
 
 endmodule

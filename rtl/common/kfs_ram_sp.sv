@@ -13,22 +13,8 @@ module kfs_ram_sp #(
     output logic [ WIDTH-1:0] rdata   // holds the last read word
 );
 
-  // Port register, array and read register take one cycle each
-  localparam int unsigned MinReadLatency = 3;
-  localparam int unsigned ExtraStages = (READ_LATENCY > MinReadLatency) ? READ_LATENCY - MinReadLatency : 0;
-
-  if (READ_LATENCY < MinReadLatency) begin : g_latency_check
-    $error(
-        "kfs_ram_sp: READ_LATENCY %0d is below the %0d cycles of the tiling",
-        READ_LATENCY,
-        MinReadLatency
-    );
-  end
-
   // The wrapper has no reset. Its pipeline follows the caller's en within three
   // cycles, so it is flushed while the caller is held in reset.
-  logic [WIDTH-1:0] read_word_q;
-
 `ifdef KFS_ASAP7_MACROS
   localparam bit UseMacros = WIDTH * DEPTH > kfs_macro_pkg::FLOP_ARRAY_MAX;
 
@@ -55,27 +41,13 @@ module kfs_ram_sp #(
     localparam int unsigned Groups = RowGroups * ColGroups;
     localparam int unsigned GroupWidth = GroupCols * TileWidth;
 
-    // One-hot row selects are kept per slice of the read word
-    localparam int unsigned SliceWidth = kfs_macro_pkg::READ_SLICE_WIDTH;
-    localparam int unsigned Slices = (WIDTH + SliceWidth - 1) / SliceWidth;
-
     logic [ColGroups*GroupWidth-1:0] wdata_padded;
     logic [Groups-1:0] group_en_q;
     logic [Groups-1:0] group_we_q;
     logic [Groups-1:0][ADDR_W-1:0] group_addr_q;
     logic [Groups-1:0][GroupWidth-1:0] group_wdata_q;
     logic [TileRows-1:0][TileCols*TileWidth-1:0] macro_rdata;
-    logic [Slices-1:0] slice_read_q;
-    logic [Slices-1:0][RowSelectW-1:0] slice_row_q;
-    logic [Slices-1:0] slice_load_q;
-    logic [Slices-1:0][TileRows-1:0] slice_select_q;
-
-    function automatic logic [RowSelectW-1:0] row_of(logic [ADDR_W-1:0] address);
-      if (TileRows > 1) begin
-        return RowSelectW'(address >> TileAddrW);
-      end
-      return '0;
-    endfunction
+    logic [TileRows-1:0][WIDTH-1:0] tile_rdata;
 
     assign wdata_padded = (ColGroups * GroupWidth)'(wdata);
 
@@ -102,10 +74,10 @@ module kfs_ram_sp #(
         kfs_ram_sp_macro #(
             .SHAPE(Shape)
         ) u_macro (
-            .clk  (clk),
-            .ce   (group_en_q[Group] && (row_of(group_addr_q[Group]) == RowSelectW'(row))),
-            .we   (group_we_q[Group]),
-            .addr (TileAddrW'(group_addr_q[Group])),
+            .clk(clk),
+            .ce   (group_en_q[Group] && (RowSelectW'(group_addr_q[Group] >> TileAddrW) == RowSelectW'(row))),
+            .we(group_we_q[Group]),
+            .addr(TileAddrW'(group_addr_q[Group])),
             .wdata(group_wdata_q[Group][GroupCol*TileWidth+:TileWidth]),
             .rdata(macro_rdata[row][col*TileWidth+:TileWidth])
         );
@@ -113,34 +85,24 @@ module kfs_ram_sp #(
     end
 
     // READ MULTIPLEXER
-    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-      localparam int unsigned SliceLow = slice * SliceWidth;
-      localparam int unsigned SliceBits = (WIDTH - SliceLow < SliceWidth) ? WIDTH - SliceLow : SliceWidth;
-
-      logic [SliceBits-1:0] slice_word;
-
-      always_ff @(posedge clk) begin
-        slice_read_q[slice] <= en && !we;
-        slice_row_q[slice]  <= row_of(addr);
-        slice_load_q[slice] <= slice_read_q[slice];
-        for (int row = 0; row < TileRows; row++) begin
-          slice_select_q[slice][row] <= (slice_row_q[slice] == RowSelectW'(row));
-        end
-      end
-
-      always_comb begin
-        slice_word = '0;
-        for (int row = 0; row < TileRows; row++) begin
-          slice_word |= macro_rdata[row][SliceLow+:SliceBits] & {SliceBits{slice_select_q[slice][row]}};
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (slice_load_q[slice]) begin
-          read_word_q[SliceLow+:SliceBits] <= slice_word;
-        end
-      end
+    for (genvar row = 0; row < TileRows; row++) begin : g_tile_rdata
+      assign tile_rdata[row] = macro_rdata[row][WIDTH-1:0];
     end
+
+    kfs_ram_read_mux #(
+        .WIDTH       (WIDTH),
+        .ADDR_W      (ADDR_W),
+        .TILE_ADDR_W (TileAddrW),
+        .TILE_ROWS   (TileRows),
+        .SLICE_WIDTH (kfs_macro_pkg::READ_SLICE_WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_read_mux (
+        .clk       (clk),
+        .read_en   (en && !we),
+        .read_addr (addr),
+        .tile_rdata(tile_rdata),
+        .rdata     (rdata)
+    );
 
   end
 `else
@@ -155,7 +117,6 @@ module kfs_ram_sp #(
     logic we_q;
     logic [ADDR_W-1:0] addr_q;
     logic [WIDTH-1:0] wdata_q;
-    logic array_read_q;
     logic [WIDTH-1:0] array_word_q;
 
     always_ff @(posedge clk) begin
@@ -166,7 +127,6 @@ module kfs_ram_sp #(
     end
 
     always_ff @(posedge clk) begin
-      array_read_q <= en_q && !we_q;
       if (en_q) begin
         if (we_q) begin
           mem[addr_q] <= wdata_q;
@@ -176,34 +136,22 @@ module kfs_ram_sp #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (array_read_q) begin
-        read_word_q <= array_word_q;
-      end
-    end
+    // The array word stands in for a single tile row
+    kfs_ram_read_mux #(
+        .WIDTH       (WIDTH),
+        .ADDR_W      (ADDR_W),
+        .TILE_ADDR_W (ADDR_W),
+        .TILE_ROWS   (1),
+        .SLICE_WIDTH (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_read_mux (
+        .clk       (clk),
+        .read_en   (en && !we),
+        .read_addr (addr),
+        .tile_rdata(array_word_q),
+        .rdata     (rdata)
+    );
 
-  end
-
-  // EXTRA READ STAGES
-  if (ExtraStages == 0) begin : g_no_extra
-    assign rdata = read_word_q;
-  end else begin : g_extra
-    logic [READ_LATENCY-2:0] read_issued_q;  // bit i: a read was issued i + 1 cycles ago
-    logic [ExtraStages-1:0][WIDTH-1:0] extra_word_q;
-
-    always_ff @(posedge clk) begin
-      read_issued_q <= {read_issued_q[READ_LATENCY-3:0], en && !we};
-      if (read_issued_q[MinReadLatency-1]) begin
-        extra_word_q[0] <= read_word_q;
-      end
-      for (int stage = 1; stage < ExtraStages; stage++) begin
-        if (read_issued_q[MinReadLatency-1+stage]) begin
-          extra_word_q[stage] <= extra_word_q[stage-1];
-        end
-      end
-    end
-
-    assign rdata = extra_word_q[ExtraStages-1];
   end
 
 endmodule

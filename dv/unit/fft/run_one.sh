@@ -8,7 +8,7 @@ mkdir -p "$out"
 python3 "$root/dv/unit/fft/fft_vectors.py" generate "$log2_points" "$out" "$@"
 verilator --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique ${COVERAGE_DIR:+--coverage-line --coverage-user} \
   -GLOG2_POINTS="$log2_points" --top-module tb_fft --Mdir "$out/obj" -o tb \
-  "${KFS_PKG:-$root/rtl/common/kfs_pkg.sv}" "$root/rtl/common/kfs_ram_sp.sv" \
+  "${KFS_PKG:-$root/rtl/common/kfs_pkg.sv}" "$root/rtl/common/kfs_ram_sp.sv" "$root/rtl/common/kfs_ram_read_mux.sv" \
   "$root"/rtl/fft/kfs_twiddle_table.sv "$root"/rtl/fft/kfs_twiddle.sv \
   "$root"/rtl/fft/kfs_fft_butterfly.sv "$root"/rtl/fft/kfs_fft_cmul.sv "$root"/rtl/fft/kfs_fft_delay.sv \
   "$root"/rtl/fft/kfs_fft_sdf_stage.sv "$root"/rtl/fft/kfs_fft_rotator_frame.sv "$root"/rtl/fft/kfs_fft_rotator.sv \

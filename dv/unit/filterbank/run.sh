@@ -14,6 +14,7 @@ for log2_points in ${SIZES:-10 11}; do
   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique \
     --x-assign unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} --Mdir "${work}/obj" --top-module tb_filterbank \
     -GLOG2_POINTS="${log2_points}" rtl/common/kfs_pkg.sv rtl/common/kfs_macro_pkg.sv rtl/common/kfs_ram_sp.sv \
+    rtl/common/kfs_ram_read_mux.sv \
     rtl/filterbank/kfs_filterbank_table.sv rtl/filterbank/kfs_filterbank_pack.sv \
     rtl/filterbank/kfs_filterbank.sv rtl/filterbank/kfs_filterbank_checker.sv \
     dv/unit/filterbank/tb_filterbank.sv >"${work}/build.log" 2>&1 \

@@ -17,7 +17,7 @@ for size in $sizes; do
   verilator --binary --timing --assert -Wall -Wno-BLKSEQ \
     -Wno-PROCASSINIT -Wno-SYNCASYNCNET --x-initial unique --x-assign unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
     "$root/dv/unit/ingress/shared.vlt" -GLOG2_POINTS="$size" --top-module tb_ingress -Mdir "$build/obj" \
-    "$root/rtl/common/kfs_pkg.sv" $common "$root/rtl/common/kfs_ram_sp.sv" \
+    "$root/rtl/common/kfs_pkg.sv" $common "$root/rtl/common/kfs_ram_sp.sv" "$root/rtl/common/kfs_ram_read_mux.sv" \
     "$root/rtl/ingress/kfs_ingress_sine_table.sv" "$root/rtl/ingress/kfs_ingress_source.sv" \
     "$root/rtl/ingress/kfs_ingress_diode.sv" "$root/rtl/ingress/kfs_ingress_pattern.sv" \
     "$root/rtl/ingress/kfs_ingress_histogram.sv" "$root/rtl/ingress/kfs_ingress.sv" \

@@ -11,7 +11,7 @@ export SK_THRESHOLD_CACHE=$build/thresholds.txt
 verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
   --x-assign unique --x-initial unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
   -GLOG2_POINTS=10 --top-module tb_sk_integrator -Mdir "$build/obj" -o sim \
-  "$root/rtl/common/kfs_pkg.sv" "$root/rtl/common/kfs_ram_sp.sv" \
+  "$root/rtl/common/kfs_pkg.sv" "$root/rtl/common/kfs_ram_sp.sv" "$root/rtl/common/kfs_ram_read_mux.sv" \
   "$root/rtl/sk/kfs_sk_eval.sv" "$root/rtl/sk/kfs_sk_schedule.sv" "$root/rtl/sk/kfs_sk.sv" \
   "$root/rtl/integrator/kfs_integrator.sv" \
   "$root/rtl/sk/kfs_sk_checker.sv" "$root/rtl/integrator/kfs_integrator_checker.sv" \
