@@ -6,7 +6,8 @@ to the ASAP7 standard cells at the slow corner, against the single 384 MHz
 clock (2,604 ps). ``make timing`` runs ``syn/timing_all.sh``, which calls
 ``syn/timing_unit.sh <unit>`` for every unit, two at a time, and writes the
 table of results to ``build/timing/report.txt``. The target fails when a unit
-gives no slack or a negative one. The numbers are pre-placement estimates.
+gives no slack or a negative one, or when a path between units does not fit
+(``build/timing/links.txt``). The numbers are pre-placement estimates.
 Placement, wires and clock skew are covered by a fixed margin rather than
 measured.
 
@@ -25,7 +26,9 @@ the RAM wrappers, and runs three steps.
   this step a macro address or a wide select sits on one driver and reads as
   tens of nanoseconds, which says nothing about the logic.
 - OpenSTA in the same run reports the worst paths, the worst slack and the
-  worst slacks of the paths that start at an input or end at an output.
+  worst slacks of the paths that start at an input or end at an output. It
+  also writes the port figures for the check of paths between units
+  (``port_slack.txt``), described below.
 
 The RAM wrappers are built with ``KFS_ASAP7_MACROS``, so every array over
 4,096 bits becomes the stand-in macros that the layout flow uses, with their
@@ -97,37 +100,43 @@ Results
 Slack is the worst setup slack with the margin applied, in picoseconds.
 Input and output are the worst slacks of the paths that start at an input or
 end at an output. Cells are counted after mapping, before the fanout trees.
-Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it,
-on the RTL with the three-cycle RAM wrappers.
+Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it.
 
 ==================  =======  ======  ======  ======  ============================================================
 Unit                Cells    Slack   Input   Output  Worst path
 ==================  =======  ======  ======  ======  ============================================================
-``kfs_ingress``     26,820   198     198     198     commit spectrum input to ``ingress_ctrl_commit_taken``
+``kfs_ingress``     26,309   196     196     196     commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         631,672  70      675     1,187   lane rotator ``kfs_twiddle``, inside the coarse-fine product
-``kfs_dma``         76,500   3       529     893     ring 1 ``written_q`` to the drop counter ``close_drop_count``
+``kfs_dma``         76,504   -21     426     925     ring 1 ``written_q`` to the drop counter ``close_drop_count``
 ``kfs_ctrl``        10,689   49      159     49      ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
-``kfs_filterbank``  59,716   318     622     911     ``r3_ctx`` to ``u_pack.s1_low``
-``kfs_pfb``         96,317   634     969     1,104   ``coef_far_q`` to the tap product register ``high_q``
-``kfs_separate``    33,926   384     384     1,189   ``fft_separate_frame.frame_start`` to the held status register
+``kfs_filterbank``  59,766   358     647     889     ``r3_ctx`` to ``u_pack.s1_low``
+``kfs_pfb``         96,443   641     955     1,104   ``taps_q`` to the tap product register ``high_q``
+``kfs_separate``    33,814   410     410     1,189   ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,244   107     906     1,189   stage 1 registers to one partial product of stage 2
-``kfs_sk``          126,432  116     367     1,189   ``params_q`` (s2_shift) to ``yy_term_s4``, S2 term rounding
-``kfs_integrator``  45,360   340     1,142   1,028   ``release_data_q`` to the header output
+``kfs_sk``          126,437  154     318     1,189   ``params_q`` (s2_shift) to ``xx_term_s4``, S2 term rounding
+``kfs_integrator``  45,885   481     1,142   1,061   ``release_data_q`` to the header output
 ==================  =======  ======  ======  ======  ============================================================
 
-Every unit meets the margin. The rows of ``kfs_ingress``, ``kfs_twiddle`` and
-``kfs_filterbank`` were measured on the RTL as the RAM wrappers took their
-three-cycle latency, and the other rows on the final RTL, each after the last
-change to its own unit.
+Every unit but ``kfs_dma`` meets the margin. The rows of ``kfs_fft`` and
+``kfs_twiddle`` were measured before the RAM wrappers took their read side
+from the shared ``kfs_ram_read_mux``, and the other rows after it. That
+change keeps the cycles of the wrappers and moves a few registers only. The
+constant row select of single-row tilings is gone, and the flop form of
+``kfs_ram_sp`` carries its read flag in one more register. The ABC mapping
+of a whole unit moves with such a change, by up to about 140 ps of worst
+slack here (``kfs_integrator``, 340 to 481 ps).
 
-``kfs_dma`` meets the margin by 3 ps. The worst path runs from the
+``kfs_dma`` misses the margin by 21 ps. The worst path runs from the
 written-word count of the ring 1 ingest (``written_q``) through the length
-check into the upper bits of the drop counter (``close_drop_count``). The
-ingest now forms the wide drop counter, credit and free-space sums from
-registers, and the late admission outcome only picks among them, so the
-behaviour is unchanged. The margin is thin, and the next endpoints, all in
-the drop counters, are 25 to 180 ps clear.
+check into the upper bits of the drop counter (``close_drop_count``), and
+does not pass through a RAM wrapper. The same script on the RTL just before
+the shared read multiplexer gives +3.2 ps on the same path with 76,500 cells.
+Both netlists hold the same flops, so the 24 ps are the spread of the
+mapping, and the path needs more room in the DMA itself. The ingest already
+forms the wide drop counter, credit and free-space sums from registers, and
+the late admission outcome only picks among them. The next endpoints, all in
+the drop counters, are 33 to 200 ps clear.
 
 ``kfs_ctrl`` decodes the APB address in the setup phase and serves the
 access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
@@ -146,27 +155,89 @@ DEPTH=8192, 288 stand-in macros) has 1,014 ps of slack at its output and
 Paths between units
 -------------------
 
-The top level (``kfs_top``) connects unit ports directly, with two
-exceptions that we found by reading it. The reset synchronizer drives
-``rst_n`` of every unit, which is a false path here. ``chain_busy``, the OR of
-six frame valids and the busy outputs of the integrator and the filterbank,
-feeds ``kfs_ctrl`` through two levels of gates.
+The top level (``kfs_top``) connects unit ports directly, with three
+exceptions. The reset synchronizer drives ``rst_n`` of every unit, which is a
+false path here. ``chain_busy``, the OR of six frame valids and the busy
+outputs of the integrator and the filterbank, feeds ``kfs_ctrl`` through two
+levels of gates, and ``fft_ctrl_spectrum_overflow`` is an AND of three fields
+of the FFT output frame.
 
-Each unit's figures apply the 521 ps margin and assume that its neighbour
-takes 781 ps of the cycle. A path across a boundary therefore fits in the
-cycle, with the margin counted once, when the output slack of the sender and
-the input slack of the receiver add up to at least 521 ps. For
-``chain_busy`` the two gate levels (about 50 ps) come on top.
+Each unit's run applies the 521 ps margin and assumes that every neighbour
+takes 781 ps of the cycle at a port. A path that crosses k links between
+units therefore fits in the cycle, with the margin counted once, when the
+slacks of its pieces in each unit add up to at least k x 521 ps, plus about
+25 ps per gate level of the top level. For a path across one link that is
+the output slack of the sender plus the input slack of the receiver. A path
+that enters or leaves at a pin of ``kfs_top`` keeps the 781 ps of the pin
+constraint, so it needs nothing more.
 
-With the figures above the check holds for every link of the signal chain,
-from the ingress to the DMA, because every sender has at least 911 ps of
-output slack and every receiver at least 367 ps of input slack. The ingress
-to PFB link has 198 + 969 ps. The check is not shown for the links between
-``kfs_ctrl`` and the other units, and between ``kfs_ingress`` and
-``kfs_ctrl``. The worst port slacks of ``kfs_ctrl`` (159 ps in, 49 ps out)
-and of ``kfs_ingress`` (198 ps each way) are below 521 ps together, and the
-script reports only the worst port of each side, not which neighbour it
-faces, so these links need a per-port report or a top-level timing run.
+Every unit run writes, per port of the unit:
+
+- the worst slack from the input port to a register,
+- the worst slack from a register to the output port,
+- the worst slack from the input port to each output port it reaches
+  without a register.
+
+``syn/timing_links.py`` reads the instances and assigns of ``kfs_top``, joins
+those figures along every path that starts at a register or a pin of
+``kfs_top``, crosses at least one link and ends at a register or a pin, and
+lists for each link the worst path that crosses it first, with its margin
+(the sum of slacks less k x 521 ps and the gates). ``make timing`` runs it
+after the units and fails on a negative margin or on a unit of ``kfs_top``
+without figures in ``build/timing``. A unit left out of a run counts with its
+last figures there. ``--bound unit=input,output`` enters a unit without
+figures from its worst input and output slack, with a path from every input
+to every output at the larger of the two, which is a safe bound because both
+worst figures include the paths through the unit.
+
+Two units have paths from an input port to an output port:
+
+- ``kfs_ctrl``: ``apb_psel`` and ``apb_penable`` to ``ctrl_ingress_start``,
+  ``ctrl_ingress_pps_count``, ``ctrl_ingress_sample_offset`` and
+  ``apb_pslverr``; ``ingress_ctrl_running`` and ``chain_busy`` to
+  ``ctrl_ingress_start``; ``chain_busy``, ``ingress_ctrl_running``,
+  ``ingress_ctrl_config_count``, ``filterbank_ctrl_config_count`` and
+  ``dma_ctrl_head`` to ``apb_prdata``.
+- ``kfs_ingress``: ``ctrl_ingress_commit_spectrum`` and
+  ``ctrl_ingress_commit_armed`` to ``ingress_ctrl_commit_taken``.
+
+So some paths cross two links within one cycle, from ``kfs_ingress`` through
+``kfs_ctrl`` back into ``kfs_ingress`` (the run state gating the start) and
+from ``kfs_ctrl`` through ``kfs_ingress`` back into ``kfs_ctrl`` (the commit
+match). The check follows them as described.
+
+The table gives the worst link of each group. The figures come from
+``make timing`` (``syn/timing_all.sh``) run for ``kfs_ctrl`` and
+``kfs_ingress`` after runs of every other unit but ``kfs_fft``, whose links
+were checked from its row above with
+``syn/timing_links.py --bound kfs_fft=675,1187``. All 66 links pass. Eight
+of them rest on that bound: the four links between ``kfs_ctrl`` and
+``kfs_fft`` (the configuration, the overflow bits, the spectrum overflow AND
+and the frame valid in ``chain_busy``), with margins of 864 to 1,751 ps, and
+the four links of the FFT in the signal chain, with 1,076 to 1,948 ps.
+
+============================================  ======  ==============================================================================================
+Links                                         Margin  Worst path
+============================================  ======  ==============================================================================================
+``chain_busy`` from eight units               566     ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+Ingress status to control                     733     ``ingress_ctrl_running`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+Start, stop, commit and time base to ingress  905     ``apb_psel`` through ``kfs_ctrl`` to ``ctrl_ingress_start``, into an ingress register
+Counters and state read by control            910     ``filterbank_ctrl_config_count`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+Configuration to every unit                   933     ``ctrl_ingress_live`` register to an ingress register
+Events to the statistics counters             977     ``ingress_ctrl_zero_filled_event`` register to a ``kfs_ctrl`` register
+Table requests                                1,525   ``ctrl_units_table_req`` register to an ingress register
+Table answers                                 1,567   PFB ``table_rsp`` register to a ``kfs_ctrl`` register
+Signal chain, ingress to DMA                  1,076   ``fft_separate_frame`` (``kfs_fft`` bound) to a ``kfs_separate`` register
+============================================  ======  ==============================================================================================
+
+The worst path over two links has a margin of 1,403 ps. It runs from the
+``filterbank_busy`` register through ``chain_busy`` and the start gating of
+``kfs_ctrl`` into an ingress register. The commit match, from
+``ctrl_ingress_commit_spectrum`` through ``kfs_ingress`` back into
+``kfs_ctrl``, has 1,525 ps. The worst links end at ``apb_prdata``, whose read
+multiplexer takes register and input values in the cycle of the access.
+Without the ``kfs_fft`` bound the worst link of the signal chain is
+``sk_filterbank_frame`` at 1,315 ps.
 
 Not measured
 ------------
@@ -177,5 +248,8 @@ Not measured
 - The stand-in macros carry fixed delays, so RAM timing is only as good as
   their Liberty files.
 - The top level is not timed as one block. Its paths between units are
-  covered by the check above.
+  covered by the check above, with an estimate of 25 ps per gate level for
+  the logic of ``kfs_top``.
+- The links of ``kfs_fft`` were checked from its worst port slacks, because
+  its run takes hours and was not repeated with the port figures.
 

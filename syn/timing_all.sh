@@ -37,4 +37,11 @@ for unit in $units; do
   printf '%-16s %10s %10s %10s %10s\n' "$unit" "${cells:-?}" "$slack" "${input:-?}" "${output:-?}" >> "$report"
 done
 cat "$report"
+
+# PATHS BETWEEN UNITS
+# Every link of kfs_top is checked from the port slacks of both sides, so a
+# unit left out of this run counts with its last figures in build/timing.
+if ! python3 syn/timing_links.py; then
+  status=1
+fi
 exit "$status"

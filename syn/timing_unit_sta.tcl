@@ -34,18 +34,59 @@ report_worst_slack -max -digits 1 > $work/worst_slack.txt
 report_tns -digits 1 > $work/tns.txt
 
 # PORT SLACKS
-# The paths that cross a unit boundary are checked from these two figures.
-set ports [open $work/port_slack.txt w]
-foreach {name from to} [list input [all_inputs -no_clocks] {} output {} [all_outputs]] {
-  if {$name eq "input"} {
-    set paths [find_timing_paths -from $from -path_delay max -group_path_count 1]
-  } else {
-    set paths [find_timing_paths -to $to -path_delay max -group_path_count 1]
+# The paths that cross a unit boundary are checked from these figures by
+# syn/timing_links.py: per port, the worst slack from the port to a register
+# and from a register to the port, and the worst slack of every path that runs
+# through the unit from an input port to an output port. Macros count through
+# the registers around them, because the RAM wrappers register every macro pin.
+proc port_bus {pin} {
+  regsub {\[[0-9]+\]$} [get_full_name $pin] {} bus
+  return $bus
+}
+
+proc bus_ports {ports} {
+  set buses [dict create]
+  foreach port $ports {
+    dict lappend buses [port_bus $port] $port
   }
+  return $buses
+}
+
+proc worst_slack {paths} {
   if {[llength $paths] == 0} {
-    puts $ports "worst $name slack none"
-  } else {
-    puts $ports [format "worst %s slack %.1f" $name [get_property [lindex $paths 0] slack]]
+    return none
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set register_inputs [all_registers -data_pins]
+set register_outputs [all_registers -clock_pins]
+set ports [open $work/port_slack.txt w]
+puts $ports "worst input slack [worst_slack [find_timing_paths -from $inputs -path_delay max -group_path_count 1]]"
+puts $ports "worst output slack [worst_slack [find_timing_paths -to $outputs -path_delay max -group_path_count 1]]"
+dict for {bus members} [bus_ports $inputs] {
+  set paths [find_timing_paths -from $members -to $register_inputs -path_delay max -group_path_count 1]
+  puts $ports "input $bus [worst_slack $paths]"
+}
+dict for {bus members} [bus_ports $outputs] {
+  set paths [find_timing_paths -from $register_outputs -to $members -path_delay max -group_path_count 1]
+  puts $ports "output $bus [worst_slack $paths]"
+}
+dict for {bus members} [bus_ports $inputs] {
+  set through [dict create]
+  set paths [find_timing_paths -from $members -to $outputs -path_delay max \
+    -group_path_count [llength $outputs] -endpoint_path_count 1]
+  foreach path $paths {
+    set end [port_bus [get_property $path endpoint]]
+    set slack [get_property $path slack]
+    if {![dict exists $through $end] || $slack < [dict get $through $end]} {
+      dict set through $end $slack
+    }
+  }
+  dict for {end slack} $through {
+    puts $ports [format "through %s %s %.1f" $bus $end $slack]
   }
 }
 close $ports
