@@ -123,9 +123,10 @@ Every unit but ``kfs_dma`` meets the margin. The rows of ``kfs_fft`` and
 from the shared ``kfs_ram_read_mux``, and the other rows after it. That
 change keeps the cycles of the wrappers and moves a few registers only. The
 constant row select of single-row tilings is gone, and the flop form of
-``kfs_ram_sp`` carries its read flag in one more register. The ABC mapping
-of a whole unit moves with such a change, by up to about 140 ps of worst
-slack here (``kfs_integrator``, 340 to 481 ps).
+``kfs_ram_sp`` carries its read flag in one more register. Against the
+previous figures of this table the worst slacks moved by -24 to +141 ps
+(``kfs_dma`` and ``kfs_integrator``). Only ``kfs_dma`` was also timed on the
+RTL just before the change, as described below.
 
 ``kfs_dma`` misses the margin by 21 ps. The worst path runs from the
 written-word count of the ring 1 ingest (``written_q``) through the length
@@ -135,8 +136,8 @@ the shared read multiplexer gives +3.2 ps on the same path with 76,500 cells.
 Both netlists hold the same flops, so the 24 ps are the spread of the
 mapping, and the path needs more room in the DMA itself. The ingest already
 forms the wide drop counter, credit and free-space sums from registers, and
-the late admission outcome only picks among them. The next endpoints, all in
-the drop counters, are 33 to 200 ps clear.
+the late admission outcome only picks among them. The next eight endpoints,
+all in the drop counters, are 33 to 201 ps clear.
 
 ``kfs_ctrl`` decodes the APB address in the setup phase and serves the
 access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
