@@ -67,6 +67,8 @@ def main():
         config['reset_cycles'] = ','.join(config['reset_cycles'])
     if host.get('axi_stall'):
         config['axi_stall'] = ','.join('%d:%d' % stall for stall in host['axi_stall'])
+    if host.get('axi_stray'):
+        config['axi_stray'] = ','.join('%d:%d' % stray for stray in host['axi_stray'])
     config.update(case.get('testbench', {}))
     with open(os.path.join(args.outdir, 'tb.cfg'), 'w') as f:
         f.write(''.join('%s=%s\n' % (key, value) for key, value in config.items()))

@@ -320,6 +320,22 @@ package kfs_tb_pkg;
     bit reset_offer = 0;
     longint reset_offers = 0;
 
+    // Stray responses: from each requested cycle AWREADY is held low until every
+    // accepted burst has its response, then after a seeded wait one response with
+    // a seeded BRESP is given while no burst is outstanding. With stray_aw set
+    // AWREADY is high in that cycle, so an AW handshake can meet the response.
+    longint stray_at[$];
+    bit stray_aw[$];
+    int unsigned stray_next = 0;
+    int stray_wait = -1;  // cycles left before the response, -1 while draining
+    bit stray_busy = 0;  // AW held low for a stray
+    bit stray_presented = 0;
+    logic [1:0] stray_resp;
+    longint strays_sent = 0;
+    longint stray_cycles[$];  // cycle of each stray handshake
+    longint strays_with_aw = 0;
+    longint error_responses = 0;  // SLVERR bursts and strays handed over
+
     function new(virtual kfs_axi_if axi_vif, bit [63:0] seed);
       vif = axi_vif;
       rng = new(seed);
@@ -334,6 +350,9 @@ package kfs_tb_pkg;
       aw_stalled = 0;
       w_stalled = 0;
       b_presented = 0;
+      stray_busy = 0;
+      stray_wait = -1;
+      stray_presented = 0;
     endfunction
 
     function bit in_window(longint address, longint bytes);
@@ -419,7 +438,28 @@ package kfs_tb_pkg;
         end else begin
           vif.awready = !rng.chance(ready_low_percent) && !stalled;
           vif.wready  = !rng.chance(ready_low_percent) && !stalled;
-          if (!b_presented && responses.size() > 0 && responses[0].due <= cycle) begin
+          if (!stray_busy && stray_next < stray_at.size() && stray_at[stray_next] <= cycle) begin
+            stray_busy = 1;
+            stray_wait = -1;
+          end
+          if (stray_busy && !b_presented && stray_wait < 0 && outstanding == 0
+              && bursts.size() == 0 && responses.size() == 0)
+            stray_wait = 16 + int'(rng.below(32));
+          if (stray_busy) vif.awready = 0;
+          if (stray_busy && !b_presented && stray_wait == 0) begin
+            b_presented = 1;
+            stray_presented = 1;
+            stray_resp = 2'(rng.below(4));
+            vif.bvalid = 1;
+            vif.bid = '0;
+            vif.bresp = stray_resp;
+            vif.awready = stray_aw[stray_next];
+          end else if (stray_busy && stray_wait > 0) begin
+            stray_wait--;
+          end
+          if (stray_presented) begin
+            // held until taken
+          end else if (!b_presented && responses.size() > 0 && responses[0].due <= cycle) begin
             b_presented = 1;
             vif.bvalid  = 1;
             vif.bid     = responses[0].id;
@@ -507,7 +547,24 @@ package kfs_tb_pkg;
       if (vif.bready !== 1'b1 && !reset_just_released)
         tb_error($sformatf("AXI BREADY %b out of reset, slave cycle %0d", vif.bready, cycle));
       reset_just_released = 0;
-      if (b_presented && vif.bready === 1'b1) begin
+      if (b_presented && vif.bready === 1'b1 && stray_presented) begin
+        b_presented = 0;
+        stray_presented = 0;
+        stray_busy = 0;
+        stray_wait = -1;
+        stray_cycles.push_back(cycle);
+        if (vif.awvalid === 1'b1 && vif.awready) strays_with_aw++;
+        tb_note($sformatf(
+                "AXI slave gives a stray response 0x%0h in slave cycle %0d, AW handshake %0b",
+                stray_resp,
+                cycle,
+                vif.awvalid === 1'b1 && vif.awready
+                ));
+        stray_next++;
+        strays_sent++;
+        error_responses++;
+      end else if (b_presented && vif.bready === 1'b1) begin
+        if (responses[0].resp[1]) error_responses++;
         void'(responses.pop_front());
         b_presented = 0;
         outstanding--;
@@ -1041,11 +1098,11 @@ package kfs_tb_pkg;
 
   // INTERRUPT PIN CHECK
   // Predicts IRQ_STATUS from the events and the APB accesses, with its own PPS
-  // checker on the pin. The ring bits follow the DMA's requests, and each
-  // request must come within the coalescing bound of the publication events.
-  // COMMIT_DONE follows the completion rule of the commit on the take and the
-  // two config counts, inside the window the model gives for each commit, and
-  // LATE_ARM follows the ARM accesses that the model finds late.
+  // checker on the pin. The ring requests are predicted to the cycle from the
+  // publication events and the coalescing settings, which act two cycles after
+  // their access. COMMIT_DONE follows the completion rule of the commit on the
+  // take and the two config counts, inside the window the model gives for each
+  // commit, and LATE_ARM follows the ARM accesses that the model finds late.
   localparam int unsigned IRQ_BITS = 10;
   localparam int unsigned IRQ_RING0 = 0;
   localparam int unsigned IRQ_COMMIT_DONE = 2;
@@ -1056,13 +1113,17 @@ package kfs_tb_pkg;
   localparam int unsigned IRQ_AXI_ERROR = 7;
   localparam int unsigned IRQ_RECORD_DROPPED = 8;
   localparam int unsigned IRQ_FFT_OVERFLOW = 9;
-  localparam int REQUEST_LATE = 2;  // last cycle of a ring request after its condition
+  localparam int SETTING_DELAY = 2;  // access cycle to the cycle the DMA's copy acts
+  // IRQ_STATUS bits that a scenario read is compared on
+  localparam logic [IRQ_BITS-1:0] IRQ_READ_MASK = (1 << IRQ_RING0) | (1 << (IRQ_RING0 + 1))
+      | (1 << IRQ_AXI_ERROR);
 
   typedef struct packed {
     logic access;                        // APB access cycle
     logic             write;
     logic [15:0]      address;
     logic [31:0]      data;
+    logic [31:0]      rdata;
     logic             error;
     logic [RINGS-1:0] published;
     logic [RINGS-1:0] ring_irq;
@@ -1083,17 +1144,24 @@ package kfs_tb_pkg;
     longint high;
   } kfs_expected_commit_t;
 
+  typedef struct {
+    longint      acts;     // first cycle the DMA's copy holds the value
+    int unsigned ring;
+    bit          timeout;  // 1 for IRQ_TIMEOUT, 0 for IRQ_COUNT
+    longint      value;
+  } kfs_irq_setting_t;
+
   class kfs_irq_checker;
     logic [IRQ_BITS-1:0] status;
     logic [IRQ_BITS-1:0] enable;
 
-    // Ring coalescing
+    // Ring coalescing, on the DMA's copy of the settings
     longint irq_count[RINGS];
     longint irq_timeout[RINGS];
     longint count[RINGS];
     longint first[RINGS];
-    longint request_low[RINGS][$];
-    longint request_high[RINGS][$];
+    longint request_due[RINGS];  // cycle of the next pulse, -1 for none
+    kfs_irq_setting_t settings[$];
 
     // Commit and late arm, from the model
     kfs_expected_commit_t commits[$];
@@ -1115,7 +1183,12 @@ package kfs_tb_pkg;
     logic pps_2;
 
     longint requests[RINGS];
-    longint request_latency[REQUEST_LATE+1];  // requests by cycles after the condition
+    longint requests_by_count = 0;
+    longint requests_by_timeout = 0;
+    longint requests_by_setting = 0;  // condition reached in the cycle a new setting acts
+    longint settings_written = 0;
+    longint settings_waiting = 0;  // settings that acted while records waited
+    longint status_reads = 0;
     longint rises = 0;
     longint checked = 0;
     longint mismatches = 0;
@@ -1129,7 +1202,6 @@ package kfs_tb_pkg;
     function new();
       reset();
       for (int r = 0; r < RINGS; r++) requests[r] = 0;
-      foreach (request_latency[i]) request_latency[i] = 0;
     endfunction
 
     // expected_irq.txt: "commit <take> <low> <high>", "commit <take> reset" and
@@ -1183,9 +1255,10 @@ package kfs_tb_pkg;
         irq_count[r] = 1;
         irq_timeout[r] = 0;
         count[r] = 0;
-        request_low[r].delete();
-        request_high[r].delete();
+        first[r] = 0;
+        request_due[r] = -1;
       end
+      settings.delete();
       commit_open = 0;
       period = 0;
       tolerance = 0;
@@ -1243,42 +1316,57 @@ package kfs_tb_pkg;
       tb_error({"irq: ", message});
     endfunction
 
-    // Ring requests: the DMA pulses dma_ctrl_irq within REQUEST_LATE cycles of
-    // the cycle in which the publication events reach the count or the timeout
+    // Ring requests: the condition is checked every cycle on the DMA's copy of
+    // the settings, also for records already counted, and the pulse follows one
+    // cycle later. The timer of a count reads 0 in the publication event of its
+    // first record, and an event in the cycle of a pulse starts the next count.
     function void ring_requests(longint now, kfs_irq_inputs_t in);
+      bit changed[RINGS];
+      for (int r = 0; r < RINGS; r++) changed[r] = 0;
+      while (settings.size() > 0 && settings[0].acts <= now) begin
+        kfs_irq_setting_t setting = settings.pop_front();
+        if (setting.timeout) irq_timeout[setting.ring] = setting.value;
+        else irq_count[setting.ring] = setting.value;
+        if (count[setting.ring] > 0) begin
+          changed[setting.ring] = 1;
+          settings_waiting++;
+        end
+      end
       for (int r = 0; r < RINGS; r++) begin
+        bit due = request_due[r] == now;
+        bit by_count;
+        bit by_timeout;
+        if (in.ring_irq[r] === 1'b1 && !due)
+          fail($sformatf("ring %0d request in cycle %0d, none due by the coalescing rule", r, now));
+        if (in.ring_irq[r] !== 1'b1 && due)
+          fail($sformatf("ring %0d request due in cycle %0d never came", r, now));
+        if (due) request_due[r] = -1;
         if (in.published[r] === 1'b1) begin
           if (count[r] == 0) first[r] = now;
           count[r]++;
         end
-        if (count[r] > 0 && (count[r] >= (irq_count[r] > 0 ? irq_count[r] : 1)
-                             || (irq_timeout[r] != 0 && now - first[r] >= irq_timeout[r]))) begin
+        by_count = count[r] > 0 && count[r] >= (irq_count[r] > 0 ? irq_count[r] : 1);
+        by_timeout = count[r] > 0 && irq_timeout[r] != 0
+            && ((now - first[r]) & 64'hFFFF_FFFF) >= irq_timeout[r];
+        if (by_count || by_timeout) begin
           requests[r]++;
+          if (by_count) requests_by_count++;
+          else requests_by_timeout++;
+          if (changed[r]) requests_by_setting++;
           count[r] = 0;
-          request_low[r].push_back(now);
-          request_high[r].push_back(now + REQUEST_LATE);
-        end
-        if (in.ring_irq[r] === 1'b1) begin
-          if (request_low[r].size() == 0 || now < request_low[r][0]) begin
-            fail($sformatf("ring %0d request in cycle %0d, none due by the coalescing rule", r, now
-                 ));
-          end else begin
-            request_latency[now-request_low[r][0]]++;
-            void'(request_low[r].pop_front());
-            void'(request_high[r].pop_front());
-          end
-        end
-        if (request_high[r].size() != 0 && request_high[r][0] < now) begin
-          fail($sformatf(
-               "ring %0d request due in cycles %0d to %0d never came",
-               r,
-               request_low[r][0],
-               request_high[r][0]
-               ));
-          void'(request_low[r].pop_front());
-          void'(request_high[r].pop_front());
+          request_due[r] = now + 1;
         end
       end
+    endfunction
+
+    function void setting_write(longint now, int unsigned ring, bit timeout, longint value);
+      kfs_irq_setting_t setting;
+      setting.acts = now + SETTING_DELAY;
+      setting.ring = ring;
+      setting.timeout = timeout;
+      setting.value = value;
+      settings.push_back(setting);
+      settings_written++;
     endfunction
 
     // Commit completion: pending from the take until the filterbank count equals
@@ -1354,15 +1442,28 @@ package kfs_tb_pkg;
       if (pps[1]) pps_doubled++;
       if (pps[2]) pps_missing++;
 
+      // IRQ_STATUS reads the status of its access cycle
+      if (in.access && !in.write && !in.error && in.address == 16'h0020) begin
+        status_reads++;
+        if (((in.rdata[IRQ_BITS-1:0] ^ status) & IRQ_READ_MASK) != 0)
+          fail($sformatf(
+               "IRQ_STATUS read 0x%03h in cycle %0d, expected 0x%03h on bits 0x%03h",
+               in.rdata[IRQ_BITS-1:0],
+               now,
+               status & IRQ_READ_MASK,
+               IRQ_READ_MASK
+               ));
+      end
+
       // APB accesses
       if (in.access && in.write && !in.error) begin
         case (in.address)
           16'h0020: status &= ~in.data[IRQ_BITS-1:0];
           16'h0024: enable = in.data[IRQ_BITS-1:0];
-          16'h0318: irq_count[0] = longint'(in.data[15:0]);
-          16'h031C: irq_timeout[0] = longint'(in.data);
-          16'h0358: irq_count[1] = longint'(in.data[15:0]);
-          16'h035C: irq_timeout[1] = longint'(in.data);
+          16'h0318: setting_write(now, 0, 0, longint'(in.data[15:0]));
+          16'h031C: setting_write(now, 0, 1, longint'(in.data));
+          16'h0358: setting_write(now, 1, 0, longint'(in.data[15:0]));
+          16'h035C: setting_write(now, 1, 1, longint'(in.data));
           16'h0500: begin
             period = longint'(in.data);
             locked = 0;
@@ -1413,8 +1514,11 @@ package kfs_tb_pkg;
       $display("irq: PPS accepted %0d, missing %0d, doubled %0d", pps_accepted, pps_missing,
                pps_doubled);
       $display("irq: commits completed %0d, late arms %0d", commits_done, late_arms_seen);
-      $display("irq: ring requests 0, 1 and 2 cycles after their condition: %0d, %0d, %0d",
-               request_latency[0], request_latency[1], request_latency[2]);
+      $display("irq: ring requests by count %0d, by timeout %0d, by a new setting %0d",
+               requests_by_count, requests_by_timeout, requests_by_setting);
+      $display(
+          "irq: %0d coalescing settings written, %0d acted with records waiting, %0d status reads",
+          settings_written, settings_waiting, status_reads);
     endfunction
   endclass
 

@@ -164,6 +164,12 @@ module kfs_tb_top
   longint stall_length[$];
   int unsigned expected_peak = 0;
 
+  // Stray write responses, cycle and whether AWREADY is high in the response's cycle
+  longint stray_at[$];
+  bit stray_aw[$];
+  longint axi_error_events = 0;
+  longint expected_setting_requests = 0;
+
   // PIN DEFAULTS
   task automatic drive_idle_adc();
     pins_if.adc_x_valid = 1'b0;
@@ -431,6 +437,17 @@ module kfs_tb_top
     end
   endtask
 
+  // STRAY RESPONSES FROM THE SCENARIO
+  task automatic play_strays();
+    foreach (stray_at[i]) begin
+      while (pins_if.cycle < stray_at[i] && !run_over) @(negedge clk);
+      if (run_over) return;
+      tb_note($sformatf("stray write response requested at cycle %0d", pins_if.cycle));
+      axi.stray_at.push_back(axi.cycle);
+      axi.stray_aw.push_back(stray_aw[i]);
+    end
+  endtask
+
   // PREADY AND RESET
   // PREADY stays low until the cycle after the internal reset releases.
   int unsigned released_cycles = 0;
@@ -501,6 +518,7 @@ module kfs_tb_top
         irq_inputs.write = apb_if.pwrite === 1'b1;
         irq_inputs.address = apb_if.paddr;
         irq_inputs.data = apb_if.pwdata;
+        irq_inputs.rdata = apb_if.prdata;
         irq_inputs.error = apb_if.pslverr === 1'b1;
         irq_inputs.published = dut.dma_ctrl_published_event;
         irq_inputs.ring_irq = dut.dma_ctrl_irq;
@@ -510,6 +528,7 @@ module kfs_tb_top
         irq_inputs.chain_busy = dut.chain_busy;
         irq_inputs.ingress_running = dut.ingress_ctrl_running;
         irq_inputs.axi_error = dut.dma_ctrl_axi_error_event;
+        if (dut.dma_ctrl_axi_error_event === 1'b1) axi_error_events++;
         irq_inputs.dropped = dut.dma_ctrl_dropped_event;
         irq_inputs.fft_overflow = |dut.fft_ctrl_overflow;
         irq_inputs.pps = pins_if.pps;
@@ -641,6 +660,8 @@ module kfs_tb_top
     $display("AXI: %0d bursts, %0d beats, %0d responses, peak %0d outstanding, %0d errors sent",
              axi.burst_count, axi.beat_count, axi.response_count, axi.outstanding_peak,
              axi.error_count_sent);
+    $display("AXI: %0d stray responses (%0d with an AW handshake), %0d error events",
+             axi.strays_sent, axi.strays_with_aw, axi_error_events);
     $display("SK monitor: %0d channel blocks evaluated, %0d flagged", sk_evaluated_channels,
              sk_flagged_channels);
     if (diode_fd != 0) $fclose(diode_fd);
@@ -753,6 +774,19 @@ module kfs_tb_top
         host.hold_until = value;
       else tb_error({"tb.cfg: unknown tail_policy ", text});
     end
+    expected_setting_requests = config_file.get_int("irq_expect_setting_requests", 0);
+    if (config_file.has("axi_stray")) begin
+      text = config_file.get_string("axi_stray", "");
+      for (int i = 0; i < text.len(); i++) if (text[i] == "," || text[i] == ":") text[i] = " ";
+      split_words(text, parts);
+      for (int i = 0; i + 1 < parts.size(); i += 2) begin
+        longint aw;
+        if (!parse_number(parts[i], value) || !parse_number(parts[i+1], aw))
+          tb_error("tb.cfg: bad axi_stray");
+        stray_at.push_back(value);
+        stray_aw.push_back(aw != 0);
+      end
+    end
     if (config_file.has("reset_cycles")) begin
       text = config_file.get_string("reset_cycles", "");
       for (int i = 0; i < text.len(); i++) if (text[i] == "," || text[i] == ":") text[i] = " ";
@@ -813,6 +847,7 @@ module kfs_tb_top
       play_apb();
       play_resets();
       play_stalls();
+      play_strays();
       run_host();
       run_watchdog();
     join_none
@@ -843,6 +878,20 @@ module kfs_tb_top
                "%0d stops found a filterbank record open, the case needs %0d",
                stops_filterbank_open,
                expected_stops_filterbank_open
+               ));
+    if (axi.strays_sent != stray_at.size())
+      tb_error($sformatf("%0d of %0d stray responses given", axi.strays_sent, stray_at.size()));
+    if (axi_error_events != axi.error_responses)
+      tb_error($sformatf(
+               "%0d AXI error events for %0d error responses (SLVERR, DECERR or stray)",
+               axi_error_events,
+               axi.error_responses
+               ));
+    if (irq_check.requests_by_setting < expected_setting_requests)
+      tb_error($sformatf(
+               "%0d ring requests raised by a new coalescing setting, the case needs %0d",
+               irq_check.requests_by_setting,
+               expected_setting_requests
                ));
     if (reset_response && axi.reset_offers != reset_at.size())
       tb_error($sformatf("%0d responses offered after %0d resets", axi.reset_offers, reset_at.size()

@@ -171,6 +171,10 @@ def run_case(case):
         first = plan.runs[0]['start']
         host['axi_stall'] = [(first + spectrum * sizes.frame_cycles + offset, length)
                              for spectrum, offset, length in host['axi_stall']]
+    if host.get('axi_stray'):
+        first = plan.runs[0]['start']
+        host['axi_stray'] = [(first + spectrum * sizes.frame_cycles + offset, aw)
+                             for spectrum, offset, aw in host['axi_stray']]
     latency = case['axi']['max_latency']
     error_at = dma.error_time(streams, case['axi'].get('error_burst'))
     reset_at = case['resets'][-1][0] + plan.offset if case['resets'] else None
@@ -185,7 +189,8 @@ def run_case(case):
     quiet = max(b - a for a, b in zip(marks, marks[1:]))
     result.watchdog = max(200000, quiet + 100000)
     stats['pattern_errors'] = pattern_error_count(plan, (x, y, valid), cycles)
-    result.stats = plan.expected_stats(plan, stats, result.records, error_at is not None)
+    errors = int(error_at is not None) + len(host.get('axi_stray', []))
+    result.stats = plan.expected_stats(plan, stats, result.records, errors)
     result.diode = diode_transitions(plan, sizes, cycles)
     result.timeline = plan.timeline
     result.pps = plan.pps

@@ -5,6 +5,8 @@ from . import pps, regs
 PPS_TOLERANCE = 2
 PPS_FIRST = 100
 PFB_WARM_UP = 3
+# ingress_ctrl_running stays high this many cycles after the pin beat that ends a run
+INGRESS_TAIL = 7
 SK_FILTERBANK_LATENCY = 14
 # The filterbank's load of a new count and the control compare are not timed by
 # the specification, so a completion may come this many cycles after the
@@ -424,6 +426,14 @@ def plan(case, sizes):
             return strobe or commit_pending(access)
         if 'arm' in kinds:
             return strobe or commit_pending(access)
+        if regs.name_of(entry[2]) == 'CONTROL':
+            # one command per write, and a refused write drops its STATS_CLEAR too
+            if bin(entry[3] & 0xF).count('1') > 1:
+                return True
+            if ('start' in kinds or 'start_pps' in kinds) and (
+                    state['waiting'] is not None
+                    or any(active(run, access) for run in all_runs())):
+                return True
         return None
 
     reset_queue = sorted(resets)
@@ -570,6 +580,25 @@ def plan(case, sizes):
             elif kind == 'arm':
                 cfg = dict(shadow)
                 a = state['commit_spectrum']
+                tail = running is not None and running.get('end_beat') is not None \
+                    and access <= running['end_beat'] + INGRESS_TAIL
+                if tail and access >= running['end_beat']:
+                    raise Unsure('ARM in cycle %d: the last spectrum of the run has ended and '
+                                 'INGRESS_RUNNING is still 1 (cycles %d to %d), where the '
+                                 'specification does not give ingress_ctrl_spectrum'
+                                 % (access, running['end_beat'], running['end_beat']
+                                    + INGRESS_TAIL))
+                if tail and a < running['spectra'] \
+                        and a >= -(-(access - running['start']) // frame):
+                    raise ValueError('ARM in cycle %d for spectrum %d meets the decision of the '
+                                     'last spectrum of a stopped run' % (access, a))
+                if tail and a < running['spectra']:
+                    # after a STOP the ingress runs to the end of its spectrum, and the
+                    # spectra after the last one decided stay open
+                    result.late_arms.append(access)
+                    late_changes.append((access + 1, True))
+                    result.events.append(('arm', access, a, 'late after a stop'))
+                    continue
                 if running is None or running.get('end_beat') is not None:
                     commit = Commit(access, a, cfg)
                     state['commit'] = commit
@@ -618,7 +647,7 @@ def _coefficients(table, sizes):
     return values
 
 
-def _stats(result, stats, records, error_injected):
+def _stats(result, stats, records, errors):
     """Expected statistics counters at the end of the case: a value, or (low, high)
     where the fate of some records depends on bus timing."""
     checker = result.time_base
@@ -642,7 +671,7 @@ def _stats(result, stats, records, error_injected):
            'STAT_PATTERN_ERRORS': stats['pattern_errors'],
            'STAT_PPS_MISSING': checker.count_events(checker.missing, after, result.cycles),
            'STAT_PPS_DOUBLED': checker.count_events(checker.doubled, after, result.cycles),
-           'STAT_AXI_ERRORS': 1 if error_injected else 0}
+           'STAT_AXI_ERRORS': errors}
     for ring in (0, 1):
         certain = sum(1 for r in records[ring] if r['flag'] == 'must')
         uncertain = len(records[ring]) - certain

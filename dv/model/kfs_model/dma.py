@@ -39,6 +39,31 @@ def stall_fate(item, ring, words, stalls, publish):
     return fate
 
 
+# margin of the estimated first and last beat of a record at the DMA input
+EDGE_MARGIN = 600
+# longest wait of a stray response for the last W beat before the responses drain
+STRAY_DRAIN = 300
+
+
+def stray_fate(item, words, strays, latency, publish):
+    """'drop' when a stray response certainly finds the record begun and not yet
+    published, 'unsure' when it comes near the record, None otherwise.
+
+    AWREADY is low from the stray's request cycle to its response, so a record
+    that ends after the request has no header burst on the bus before the
+    response, and the recovery discards it."""
+    fate = None
+    for request, _ in strays:
+        latest = request + latency + STRAY_DRAIN + 48
+        if publish < request - 500 or item['start_cycle'] > latest + EDGE_MARGIN:
+            continue
+        if item['start_cycle'] + EDGE_MARGIN <= request \
+                and item['end_cycle'] - EDGE_MARGIN >= request:
+            return 'drop'
+        fate = 'unsure'
+    return fate
+
+
 def error_time(streams, burst_index):
     if burst_index is None or burst_index < 0:
         return None
@@ -110,6 +135,14 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
                 certain = False
         if error_at is not None and item['start_cycle'] <= error_at + margin \
                 and publish >= error_at - margin:
+            certain = False
+        stray = stray_fate(item, words, host.get('axi_stray', []), latency, publish)
+        if stray == 'drop':
+            drops += 1
+            if dropped is not None:
+                dropped[ring] += 1
+            continue
+        if stray == 'unsure':
             certain = False
         fate = stall_fate(item, ring, words, stalls, publish)
         if fate == 'abort' and admitted:

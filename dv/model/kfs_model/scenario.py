@@ -220,6 +220,19 @@ class Scenario:
         the pin beat of sample 0 of a spectrum of the first run."""
         self.host.setdefault('axi_stall', []).append((spectrum, offset, length))
 
+    def axi_stray(self, spectrum, offset, aw=False):
+        """Asks the AXI slave for a write response with no burst outstanding, from
+        offset cycles after the pin beat of sample 0 of a spectrum of the first run.
+        AWREADY is held low from then until every burst has its response, and the
+        response follows a seeded 16 to 47 cycles later with a seeded BRESP. With
+        aw=True AWREADY is high in the response's cycle."""
+        self.host.setdefault('axi_stray', []).append((spectrum, offset, int(bool(aw))))
+
+    def expect_setting_requests(self, count):
+        """Fails the run unless count ring requests come from an IRQ_COUNT or
+        IRQ_TIMEOUT write that finds records waiting."""
+        self.testbench['irq_expect_setting_requests'] = count
+
     def expect_stops_filterbank_open(self, count):
         """Fails the run unless count stop pulses find a filterbank record open at
         the DMA input."""

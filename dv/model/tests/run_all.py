@@ -599,6 +599,82 @@ def control_late_arm_and_event_wins():
 
 
 @test
+def control_arm_after_stop():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+
+    def plan_with(arm_offset):
+        p = scenario.Scenario()
+        p.coefficients = None
+        p.start(100)
+        p.at_spectrum(50, 5, 'stop')
+        p.at_spectrum(50, arm_offset, 'arm', 20, sk_m=32)
+        p.run(100 + 70 * 128)
+        return control.plan(p.build(), sizes)
+
+    # the ARM's access comes 7 cycles after its line, behind three writes, and the
+    # run ends at the first pin beat of spectrum 51
+    late = plan_with(60)
+    check([e[3] for e in late.events if e[0] == 'arm'] == ['late after a stop'],
+          'ARM inside the last spectrum %s' % late.events)
+    check(len(late.late_arms) == 1 and not late.commits, 'late ARM makes no commit')
+    for offset in (128 - 7, 128):
+        try:
+            plan_with(offset)
+        except control.Unsure:
+            continue
+        raise AssertionError('ARM %d cycles into spectrum 50 is not refused' % offset)
+    taken = plan_with(128 + 1)
+    check([e[3] for e in taken.events if e[0] == 'arm'] == ['while stopped'],
+          'ARM once INGRESS_RUNNING is 0 %s' % taken.events)
+
+
+@test
+def control_refused_control_writes():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.start(100)
+    p.at_spectrum(10, 0, 'W', 'CONTROL', 0x101)
+    p.at_spectrum(11, 0, 'W', 'CONTROL', 0x10C)
+    p.at_spectrum(12, 0, 'W', 'CONTROL', 0x100)
+    p.at_spectrum(20, 5, 'stop')
+    p.run(100 + 30 * 128)
+    try:
+        control.plan(p.build(), Sizes(10))
+    except ValueError as error:
+        check('STATS_CLEAR' in str(error), 'an accepted clear during a run: %s' % error)
+    else:
+        raise AssertionError('accepted STATS_CLEAR after a run is not flagged')
+    p.timeline.pop(3)
+    plan = control.plan(p.build(), Sizes(10))
+    refused = [e for e in plan.timeline if e[1] == 'W' and e[2] == 0x0008 and 'E' in e[4:]]
+    check(len(refused) == 2 and not plan.stats_clears, 'refused CONTROL writes %s' % refused)
+
+
+@test
+def dma_stray_discards_open_records():
+    from kfs_model import dma
+    host = {'ring0_size': 1 << 20, 'tail_policy': 'follow', 'axi_stray': [(50000, 0)]}
+    payload = bytes(1024)
+    stream = [{'kind': 'record', 'first_spectrum': n, 'start_cycle': start, 'end_cycle': end,
+               'header': {'first_spectrum': n}, 'payload': payload}
+              for n, (start, end) in enumerate([(10000, 20000), (30000, 45000),
+                                                (46000, 60000), (48000, 49800),
+                                                (50300, 51000), (70000, 80000)])]
+    dropped = [0, 0]
+    out = dma.assign(stream, 0, host, 200000, 200, None, dropped=dropped)
+    flags = {record['first_spectrum']: record['flag'] for record in out}
+    check(flags.get(0) == 'must' and flags.get(1) == 'must', 'records long before: %s' % flags)
+    check(2 not in flags and dropped[0] == 1,
+          'record across the stray is discarded: %s %s' % (flags, dropped))
+    check(flags.get(3) == 'may' and flags.get(4) == 'may', 'records near the stray: %s' % flags)
+    check(flags.get(5) == 'may', 'the record after a may one has an unknown count: %s' % flags)
+
+
+@test
 def case_files_round_trip():
     import subprocess
     import tempfile

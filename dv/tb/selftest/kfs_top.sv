@@ -103,7 +103,9 @@ module kfs_top
   assign separate_stokes_x     = '0;
   assign separate_stokes_y     = '0;
 
-  // Event wires the interrupt check reads, quiet because the stand-in never interrupts
+  // Event wires the interrupt check reads. The stand-in publishes with an event
+  // and requests an interrupt one cycle later, as a count of 1 does, and is
+  // quiet otherwise.
   logic [         RINGS-1:0] dma_ctrl_published_event;
   logic                      dma_ctrl_axi_error_event;
   logic [         RINGS-1:0] dma_ctrl_dropped_event;
@@ -114,13 +116,16 @@ module kfs_top
   logic [              15:0] filterbank_ctrl_config_count;
   logic                      chain_busy;
   logic                      ingress_ctrl_running;
-  assign dma_ctrl_irq                 = '0;
+  logic [         RINGS-1:0] published_event_q;
+  logic [         RINGS-1:0] ring_irq_q;
+  logic [         RINGS-1:0] ring_irq_late_q;
+  assign dma_ctrl_irq                 = fault == "ring_irq_late" ? ring_irq_late_q : ring_irq_q;
   assign ingress_ctrl_commit_taken    = 1'b0;
   assign ingress_ctrl_config_count    = '0;
   assign filterbank_ctrl_config_count = '0;
   assign chain_busy                   = 1'b0;
   assign ingress_ctrl_running         = 1'b0;
-  assign dma_ctrl_published_event     = '0;
+  assign dma_ctrl_published_event     = published_event_q;
   assign dma_ctrl_axi_error_event     = 1'b0;
   assign dma_ctrl_dropped_event       = '0;
   assign fft_ctrl_overflow            = '0;
@@ -303,11 +308,12 @@ module kfs_top
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       m_axi_awvalid <= 1'b0;
-      m_axi_wvalid  <= 1'b0;
-      m_axi_wlast   <= 1'b0;
-      m_axi_awaddr  <= '0;
-      m_axi_awlen   <= '0;
-      m_axi_wdata   <= '0;
+      m_axi_wvalid <= 1'b0;
+      m_axi_wlast <= 1'b0;
+      m_axi_awaddr <= '0;
+      m_axi_awlen <= '0;
+      m_axi_wdata <= '0;
+      published_event_q <= '0;
       sending = 0;
       pending.delete();
       in_flight.delete();
@@ -361,15 +367,26 @@ module kfs_top
       end
 
       // Responses publish a record after its header burst
+      published_event_q <= '0;
       if (m_axi_bvalid && m_axi_bready && in_flight.size() > 0) begin
         completed = in_flight.pop_front();
         if (completed.last_of_record) begin
           head[completed.ring] = completed.record_end;
           published[completed.ring] = published[completed.ring] + 1;
+          published_event_q[completed.ring] <= 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_sync_n)
+    if (!rst_sync_n) begin
+      ring_irq_q      <= '0;
+      ring_irq_late_q <= '0;
+    end else begin
+      ring_irq_q      <= published_event_q;
+      ring_irq_late_q <= ring_irq_q;
+    end
 
   assign m_axi_arvalid = 1'b0;
   assign m_axi_arid    = '0;

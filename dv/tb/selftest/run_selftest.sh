@@ -43,6 +43,7 @@ expect FAIL pready_in_reset plain +test=reset_probe +probe_cycle=9000 +dummy_fau
 expect FAIL ready_low_everything plain +dummy_fault=hang +watchdog=3000
 expect FAIL diode_pulse plain +dummy_fault=diode
 expect FAIL irq_pulse plain +dummy_fault=irq
+expect FAIL ring_request_late plain +dummy_fault=ring_irq_late
 
 echo "selftest: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
