@@ -321,8 +321,9 @@ package kfs_tb_pkg;
     longint reset_offers = 0;
 
     // Stray responses: from each requested cycle AWREADY is held low until every
-    // accepted burst has its response, then after a seeded wait one response with
-    // a seeded BRESP is given while no burst is outstanding. With stray_aw set
+    // accepted burst has its response, then after a seeded wait one response is
+    // given while no burst is outstanding. The first BRESP is seeded and the
+    // later ones step through all four values. With stray_aw set
     // AWREADY is high in that cycle, so an AW handshake can meet the response.
     longint stray_at[$];
     bit stray_aw[$];
@@ -331,6 +332,7 @@ package kfs_tb_pkg;
     bit stray_busy = 0;  // AW held low for a stray
     bit stray_presented = 0;
     logic [1:0] stray_resp;
+    int unsigned stray_resp_base;  // seeded, each later stray takes the next BRESP
     longint strays_sent = 0;
     longint stray_cycles[$];  // cycle of each stray handshake
     longint strays_with_aw = 0;
@@ -449,7 +451,8 @@ package kfs_tb_pkg;
           if (stray_busy && !b_presented && stray_wait == 0) begin
             b_presented = 1;
             stray_presented = 1;
-            stray_resp = 2'(rng.below(4));
+            if (stray_next == 0) stray_resp_base = rng.below(4);
+            stray_resp = 2'((stray_resp_base + stray_next) % 4);
             vif.bvalid = 1;
             vif.bid = '0;
             vif.bresp = stray_resp;

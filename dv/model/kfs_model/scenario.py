@@ -224,7 +224,8 @@ class Scenario:
         """Asks the AXI slave for a write response with no burst outstanding, from
         offset cycles after the pin beat of sample 0 of a spectrum of the first run.
         AWREADY is held low from then until every burst has its response, and the
-        response follows a seeded 16 to 47 cycles later with a seeded BRESP. With
+        response follows a seeded 16 to 47 cycles later, its BRESP seeded for the
+        first stray and stepping through the four values after it. With
         aw=True AWREADY is high in the response's cycle."""
         self.host.setdefault('axi_stray', []).append((spectrum, offset, int(bool(aw))))
 
