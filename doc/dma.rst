@@ -275,12 +275,13 @@ sends W beats only after the AW handshake.
 Interrupt coalescing
 --------------------
 
-Each ring counts the records published since its last request. A one-cycle
-pulse on ``dma_ctrl_irq[r]`` is raised when that count reaches
+Each ring counts the records published since its last request. A record
+enters the count in the cycle of its ``dma_ctrl_published_event`` pulse. A
+one-cycle pulse on ``dma_ctrl_irq[r]`` is raised when that count reaches
 ``max(irq_count, 1)``, or when ``irq_timeout`` is not zero and ``irq_timeout``
-cycles have passed since the first publication the count holds. The pulse
-comes one cycle after the condition, and the count and timer restart then. A
-publication on the cycle of the pulse starts the next count.
+cycles have passed since the first record the count holds. The pulse comes one
+cycle after the condition, and the count and timer restart then. A record whose
+event pulse falls in the cycle of the interrupt pulse starts the next count.
 
 The timer of a count reads 0 in the cycle of the ``dma_ctrl_published_event``
 pulse of its first record and rises by one per cycle, whether or not a timeout
@@ -293,8 +294,9 @@ every cycle, also for records already counted. A new value on ``ring[r]`` from
 cycle w acts from cycle w+1, and neither the count nor its timer restarts. So
 a count lowered to the number of records waiting or below (0 acts as 1), or a
 timeout lowered to the timer's value in cycle w+1 or below, gives a pulse in
-cycle w+2 while at least one record waits. A raised count or timeout leaves the records waiting for the new
-limit, and a timeout written 0 leaves them for the count alone.
+cycle w+2 while at least one record waits. A raised count or timeout leaves
+the records waiting for the new limit, and a timeout written 0 leaves them for
+the count alone.
 
 Events
 ------

@@ -473,11 +473,13 @@ a+1 or later.
   set, and LATE_ARM is cleared.
 
 Arming while the ingress is not running (STATUS.INGRESS_RUNNING is 0) is
-allowed for any A. After a STOP the ingress still runs to the end of its
-spectrum, and until then the late rule above applies. The ingress takes the
-commit on spectrum A of the next run, including A = 0, and an A inside the PFB
-warm-up also works because each unit switches on the first frame it sees with
-a new count.
+allowed for any A. After a STOP the ingress still takes pin beats to the end
+of its spectrum, and up to its last pin beat the late rule above applies. From
+the next cycle s is 0, so an ARM is accepted for any A, although
+INGRESS_RUNNING stays 1 until the last frame has left the ingress. A commit
+that the run does not take is taken on spectrum A of the next run, including
+A = 0, and an A inside the PFB warm-up also works because each unit switches
+on the first frame it sees with a new count.
 
 The ingress takes the commit in the cycle it decides spectrum A and pulses
 ``ingress_ctrl_commit_taken``. From the next cycle ``commit_armed`` is low,
