@@ -26,9 +26,13 @@ UNITS = [
 WRAPPERS = ("kfs_ram_sp", "kfs_ram_1r1w")
 SRAM_LIMIT_BITS = 44_000_000
 
-MACRO_RE = re.compile(r"^\s*((?:fakeram7|fakeregfile)_(\d+)x(\d+))\s+\\?(\S+)\s*\(")
+MACRO_TYPE_RE = re.compile(r"(?:fakeram7|fakeregfile)_(\d+)x(\d+)")
+MODULE_RE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
+INSTANCE_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
+NETLIST_KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "always",
+                    "initial", "parameter", "localparam", "function", "task", "if", "else"}
 STAT_ROW_RE = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)\s*$")
-CHIP_AREA_RE = re.compile(r"Chip area for module '\\?([^']+)':\s*([0-9.eE+-]+)")
+CHIP_AREA_RE = re.compile(r"Chip area for (?:top )?module '\\?([^']+)':\s*([0-9.eE+-]+)")
 
 
 class CheckError(Exception):
@@ -125,30 +129,117 @@ def ram_wrappers(hierarchy_file, top):
 
 
 # NETLIST AND AREA
-def netlist_macros(netlist):
-    macros = []
+def verilog_name(token):
+    return token[1:] if token.startswith("\\") else token
+
+
+def netlist_cells(netlist):
+    """Cell type and instance name of every cell, per module of the netlist."""
+    instances = {}
+    module = None
     with netlist.open() as handle:
         for line in handle:
-            match = MACRO_RE.match(line)
+            match = MODULE_RE.match(line)
             if match:
-                macros.append((match.group(1), int(match.group(2)) * int(match.group(3)),
-                               match.group(4)))
-    return macros
+                module = verilog_name(match.group(1))
+                instances[module] = []
+                continue
+            if line.strip() == "endmodule":
+                module = None
+                continue
+            match = INSTANCE_RE.match(line)
+            if module is not None and match and match.group(1) not in NETLIST_KEYWORDS:
+                instances[module].append((verilog_name(match.group(1)),
+                                          verilog_name(match.group(2))))
+    return instances
+
+
+def expand(instances, top):
+    """Macros with their full paths, and the number of instances of every module, below the top."""
+    if top not in instances:
+        raise CheckError(f"no module {top} in the netlist")
+    macros = []
+    uses = Counter()
+    pending = [(top, "")]
+    while pending:
+        module, prefix = pending.pop()
+        for cell_type, name in instances[module]:
+            path = prefix + name
+            if cell_type in instances:
+                uses[cell_type] += 1
+                pending.append((cell_type, path + "."))
+                continue
+            match = MACRO_TYPE_RE.fullmatch(cell_type)
+            if match:
+                macros.append((cell_type, int(match.group(1)) * int(match.group(2)), path))
+    return macros, uses
+
+
+def module_stats(stat_file):
+    """Cells and area of each module alone, submodule instances excluded."""
+    text = stat_file.read_text()
+    marker = "=== design hierarchy ==="
+    if marker in text:
+        text = text[:text.index(marker)]
+    local = {}
+    module = None
+    for line in text.splitlines():
+        match = re.match(r"^=== (\S+) ===$", line.strip())
+        if match:
+            module = match.group(1).lstrip("\\")
+            local[module] = [0, None]
+            continue
+        row = STAT_ROW_RE.match(line)
+        if module and row and row.group(2) == "cells":
+            local[module][0] = int(row.group(1))
+        match = CHIP_AREA_RE.search(line)
+        if module and match:
+            local[module][1] = float(match.group(2))
+    for module, (_, area) in local.items():
+        if area is None:
+            raise CheckError(f"no chip area for module {module} in {stat_file.name}")
+    return local
+
+
+def including_submodules(instances, local, module, cache):
+    """Cells and area of one instance of a module, its submodules included."""
+    if module not in cache:
+        if module not in local:
+            raise CheckError(f"module {module} of the netlist is missing from the statistics")
+        cells, area = local[module]
+        for cell_type, _ in instances[module]:
+            if cell_type in instances:
+                sub_cells, sub_area = including_submodules(instances, local, cell_type, cache)
+                cells += sub_cells
+                area += sub_area
+        cache[module] = (cells, area)
+    return cache[module]
 
 
 def stat_report(stat_file, top):
+    """Area, cell count and macro counts of the top, submodule instances included."""
+    text = stat_file.read_text()
+    # A hierarchical design has a summary over all instances after this marker
+    marker = "=== design hierarchy ==="
+    if marker in text:
+        text = text[text.rindex(marker):]
     area = None
+    cells = None
     counts = Counter()
-    for line in stat_file.read_text().splitlines():
+    for line in text.splitlines():
         match = CHIP_AREA_RE.search(line)
         if match and match.group(1) == top:
             area = float(match.group(2))
         row = STAT_ROW_RE.match(line)
+        if row and row.group(2) == "cells" and cells is None:
+            cells = int(row.group(1))
         if row and re.match(r"(fakeram7|fakeregfile)_", row.group(2)):
             counts[row.group(2)] += int(row.group(1))
     if area is None:
         raise CheckError(f"no chip area for {top} in {stat_file.name}")
-    return area, counts
+    if cells is None:
+        raise CheckError(f"no cell count for {top} in {stat_file.name}")
+    return area, cells, counts
 
 
 def oversized_memories(work, limit_bits=4096):
@@ -217,11 +308,23 @@ def unit_result(unit, limit_bits):
         return result
 
     base = f"asap7/{unit}/base"
-    macros = netlist_macros(work / "results" / base / "1_2_yosys.v")
-    chip_area, stat_counts = stat_report(work / "reports" / base / "synth_stat.txt", unit)
+    stat_file = work / "reports" / base / "synth_stat.txt"
+    instances = netlist_cells(work / "results" / base / "1_2_yosys.v")
+    macros, uses = expand(instances, unit)
+    chip_area, cells, stat_counts = stat_report(stat_file, unit)
     by_type = Counter(m[0] for m in macros)
     if by_type != stat_counts:
         result["errors"].append(f"netlist macros {dict(by_type)} differ from stat {dict(stat_counts)}")
+
+    # Modules kept through mapping, summed over their instances as the totals must be
+    local = module_stats(stat_file)
+    cache = {}
+    top_cells, top_area = including_submodules(instances, local, unit, cache)
+    if top_cells != cells or abs(top_area - chip_area) > 0.01:
+        result["errors"].append(f"modules summed over their instances give {top_cells} cells and "
+                                f"{top_area:.3f} um2, the totals {cells} and {chip_area:.3f}")
+    result["modules"] = sorted(((uses[m], m) + cache[m] for m in uses if m in cache
+                                and not MACRO_TYPE_RE.fullmatch(m)), key=lambda r: -r[3] * r[0])
 
     # Every macro sits under exactly one counted wrapper, every counted wrapper owns enough
     owned = result["owned"]
@@ -240,6 +343,7 @@ def unit_result(unit, limit_bits):
         synthesized=True,
         macro_bits=sum(m[1] for m in macros),
         macro_counts=by_type,
+        cells=cells - sum(by_type.values()),
         cell_area=chip_area - total_macro_area,
         macro_area=total_macro_area,
     )
@@ -262,7 +366,7 @@ def main():
             results.append({"unit": unit, "errors": [f"report failed: {error}"], "wall": None,
                             "synthesized": False})
 
-    header = (f"{'unit':<16}{'status':<8}{'logical bits':>14}{'macro bits':>14}"
+    header = (f"{'unit':<16}{'status':<8}{'logical bits':>14}{'macro bits':>14}{'cells':>10}"
               f"{'cell area um2':>15}{'macro area um2':>16}{'wall s':>8}  macros")
     lines.append(header)
     lines.append("-" * len(header))
@@ -275,17 +379,19 @@ def main():
             macros = ", ".join(f"{short_macro(t)} x{n}"
                                for t, n in sorted(result["macro_counts"].items()))
             lines.append(f"{result['unit']:<16}{'ok' if ok else 'FAILED':<8}{bits:>14}"
-                         f"{result['macro_bits']:>14,}{result['cell_area']:>15,.1f}"
+                         f"{result['macro_bits']:>14,}{result['cells']:>10,}"
+                         f"{result['cell_area']:>15,.1f}"
                          f"{result['macro_area']:>16,.1f}{wall:>8}  {macros or '-'}")
-            for key in ("macro_bits", "cell_area", "macro_area"):
+            for key in ("macro_bits", "cells", "cell_area", "macro_area"):
                 totals[key] += result[key]
             totals["macro_count"] += sum(result["macro_counts"].values())
         else:
-            lines.append(f"{result['unit']:<16}{'FAILED':<8}{bits:>14}{'-':>14}{'-':>15}"
+            lines.append(f"{result['unit']:<16}{'FAILED':<8}{bits:>14}{'-':>14}{'-':>10}{'-':>15}"
                          f"{'-':>16}{wall:>8}")
         totals["logical_bits"] += result.get("logical_bits", 0)
     lines.append("-" * len(header))
     lines.append(f"{'total':<24}{totals['logical_bits']:>14,}{totals['macro_bits']:>14,}"
+                 f"{totals['cells']:>10,}"
                  f"{totals['cell_area']:>15,.1f}{totals['macro_area']:>16,.1f}{'':>8}  "
                  f"{totals['macro_count']} macros")
     lines.append("")
@@ -321,6 +427,15 @@ def main():
             held = f"{result['owned'][path]:,}" if result["synthesized"] else "-"
             lines.append(f"  {result['unit']:<16}{kind:<14}{width:>6} x {depth:<8}"
                          f"{width * depth:>12,}{held:>12}  {path}")
+
+    # Kept modules
+    lines.append("")
+    lines.append("Modules kept through mapping (instances, and per instance the cells and area "
+                 "with submodules and macros)")
+    for result in results:
+        for uses, module, cells, area in result.get("modules", []):
+            lines.append(f"  {result['unit']:<16}{uses:>6} x {cells:>9,} cells {area:>12,.1f} um2  "
+                         f"{module}")
 
     text = "\n".join(lines) + "\n"
     print(text, end="")

@@ -21,6 +21,16 @@ common_files=(
   rtl/common/kfs_ram_1r1w.sv
 )
 
+# HIERARCHICAL SYNTHESIS
+# Modules above the platform's keep size (in NAND2 equivalents) keep their
+# hierarchy through mapping, and identical modules are merged first, so that
+# ABC maps each distinct module once. Flat mapping of kfs_fft did not finish.
+hierarchy_settings=(
+  SYNTH_HIERARCHICAL=1
+  SYNTH_MINIMUM_KEEP_SIZE="${KFS_SYNTH_KEEP_SIZE:-1000}"
+  SYNTH_CANONICALIZE_TCL="$root/syn/synth_share.tcl"
+)
+
 # FLOW CALL
 # Arguments are the unit, its top parameters, its files and then the flow
 # targets, which start at the first argument that is not a .sv file.
@@ -37,7 +47,8 @@ flow() {
     KFS_VERILOG_FILES="${files[*]}" KFS_TOP_PARAMS="$top_params" \
     WORK_HOME="$root/build/synth/$unit" NUM_CORES=1 \
     timeout --kill-after=60 "$time_limit" \
-    nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$@"
+    nice -n 10 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    "${hierarchy_settings[@]}" "$@"
 }
 
 # ONE UNIT
