@@ -2,11 +2,12 @@ Synthesis
 =========
 
 We synthesize every unit on its own at full size (``LOG2_POINTS`` = 17) with
-the synth step of the stock OpenROAD flow on ASAP7. The RAM wrappers are built
+the synth step of the stock OpenROAD flow on ASAP7, keeping the hierarchy of
+larger modules through mapping. The RAM wrappers are built
 with ``KFS_ASAP7_MACROS`` defined, so every array over 4,096 bits is tiled from
 the PDK's fakeram7 and fakeregfile stand-in macros and smaller arrays stay in
 flops. ``make synth`` runs ``syn/run_synth.sh``, which synthesizes two units at
-a time, and then ``syn/report.py``, which prints the results table and writes
+a time (``KFS_SYNTH_JOBS``), and then ``syn/report.py``, which prints the results table and writes
 it to ``build/synth/report.txt``.
 
 RAM wrappers
@@ -60,8 +61,8 @@ the flow's work area for each unit is ``build/synth/<unit>/``.
   ``-D KFS_ASAP7_MACROS``. ``LOG2_POINTS`` reaches the top through
   ``VERILOG_TOP_PARAMS``. ``kfs_stokes`` has no size parameter and gets none.
 - ``SYNTH_ARGS = -noabc`` skips the ABC pass inside Yosys's generic script.
-  The flow's own ABC mapping still runs once at the end against the 2,604 ps
-  clock, and it takes about 90% of the run time.
+  The flow's own ABC mapping still runs at the end, with its speed script
+  against the 2,604 ps clock, once per module that keeps its hierarchy.
 - The standard cells are the RVT NLDM libraries at the slow corner
   (``CORNER = WC``).
 - All twelve macro shapes of ``kfs_macro_pkg`` are listed in
@@ -73,6 +74,51 @@ the flow's work area for each unit is ``build/synth/<unit>/``.
   ``rtl/kfs.f``.
 - The flow's memory check is left at its default of 4,096 bits, so an array
   over that size that does not go through a wrapper stops the unit.
+- Synthesis is hierarchical. ``syn/run_synth.sh`` passes
+  ``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=1000`` and
+  ``SYNTH_CANONICALIZE_TCL=syn/synth_share.tcl`` to the flow, which the next
+  section explains. These settings stay out of ``syn/config.mk`` because
+  ``make pnr`` reads that file too.
+
+Hierarchical mapping
+--------------------
+
+We map every unit hierarchically, so that each distinct module goes through
+ABC once, whatever its number of instances. Flat mapping of ``kfs_fft``, in
+one ABC run of the flow's speed script over the whole unit, did not finish in
+two earlier runs, the longer one stopped at 5,400 seconds. The same method is
+used for every unit, so that the figures of all units compare.
+
+- The slang frontend gives every instance its own module, named after its
+  instance path, even where the parameters are equal. ``syn/synth_share.tcl``
+  runs in the flow's canonicalize step and merges modules whose RTLIL is
+  equal except for the module name and the numbering of private names. It
+  repeats until nothing merges, so that parents of merged modules can merge
+  in turn. A merged module is named after its source module with a
+  ``$shared<n>`` suffix. In ``kfs_fft`` the 847 elaborated modules become 60,
+  and the 124 butterflies, the 55 rotator multipliers and the 13 twiddle
+  generators are one module each.
+- ``SYNTH_HIERARCHICAL=1`` keeps every module whose estimated size is over
+  ``SYNTH_MINIMUM_KEEP_SIZE`` NAND2 equivalents through mapping, and flattens
+  smaller ones into their parent. The threshold of 1,000 is the ASAP7
+  platform's default (``KFS_SYNTH_KEEP_SIZE`` overrides it).
+- No logic is optimized across a kept module's boundary, so a kept module
+  mapped once is the same gates in every instance. Constant inputs, such as
+  the rotation control of a butterfly in a stage that never rotates, are not
+  propagated into it, so the cell area can be larger than a flat mapping
+  would give.
+
+``make timing`` maps the same units by its own Yosys script
+(``syn/timing_unit_synth.tcl``), and for ``kfs_fft`` that finished flat. It
+runs Yosys's generic ``synth`` with its internal ABC pass on the flattened
+unit, and then one ``abc -D 2604`` run with Yosys's default Liberty script,
+which restructures and maps once. The flow's speed script repeats
+restructuring and mapping five times, and it was this final mapping that did
+not finish on the flat FFT. We do not take ``make synth``'s figures from the timing route,
+because its mapping differs from the flow's (no Kogge-Stone adder map, a
+different ABC script), its statistics read no macro Liberty, and it skips the
+flow's memory check. ``make synth`` stays on the flow's own synthesis step,
+which the layout also runs.
 
 Constraints
 -----------
@@ -104,12 +150,21 @@ Counting bits and area
   hierarchy that slang elaborates from the same files, define and parameter
   (``build/synth/<unit>/hierarchy.json``).
 - Macro bits and macro counts come from the fakeram7 and fakeregfile
-  instances in the synthesized netlist, each at its nominal size.
+  instances in the synthesized netlist, each at its nominal size. The report
+  expands every instance of every kept module from the top, so each macro is
+  counted once per instance with its full hierarchical path.
+- Cells and cell area come from the design hierarchy summary of
+  ``synth_stat.txt`` (Yosys ``stat`` with the Liberty files), which counts
+  every instance of a kept module. Cells are the cell count there minus the
+  macros, and cell area is the chip area of the top minus the Liberty area of
+  the macros. Macro area is given separately.
 - The report checks that the macro counts of the netlist agree with
   ``synth_stat.txt``, that every macro lies below exactly one counted wrapper,
-  and that every counted wrapper holds at least its logical bits in macros.
-- Cell area is the chip area of ``synth_stat.txt`` minus the Liberty area of
-  the macros. Macro area is given separately.
+  that every counted wrapper holds at least its logical bits in macros, and
+  that the cells and area of each module alone, summed over its instances in
+  the netlist, give the totals of the summary.
+- The report also lists every kept module with its number of instances and
+  the cells and area of one instance, its submodules and macros included.
 - The SRAM check compares the total of logical bits with 44,000,000 bits.
   It needs only the elaborated hierarchy, so it runs even when a unit stops
   later in the flow.
@@ -120,20 +175,22 @@ cross-check disagrees or the total is over the limit.
 Results
 -------
 
-The figures below were printed by ``syn/report.py`` after
-``syn/run_synth.sh`` had run the units listed, one at a time, which is what
-``make synth`` runs. They are for the RTL with the three-cycle RAM wrappers.
-Bits are logical bits as the RTL declares them, and macro bits are the
-nominal capacity of the stand-in macros that hold them.
+The figures below were printed by ``syn/report.py`` at the end of one
+``make synth`` run of every unit, one unit at a time
+(``KFS_SYNTH_JOBS=1``), on the RTL of this tree. The run took 51 minutes and
+exited zero. Bits are logical bits as the RTL declares them, and macro bits
+are the nominal capacity of the stand-in macros that hold them. Cells are
+standard cells, every instance of a kept module counted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 13 13 26 12 12 10
+   :widths: 14 12 12 24 10 11 11 8
 
    * - Unit
      - Logical bits
      - Macro bits
      - Macros
+     - Cells
      - Cell area (µm²)
      - Macro area (µm²)
      - Wall time (s)
@@ -141,83 +198,134 @@ nominal capacity of the stand-in macros that hold them.
      - 16,384
      - 16,384
      - 2 fakeram7_256x32
-     - 4,529.3
+     - 32,723
+     - 4,584.2
      - 688.0
-     - 226
+     - 134
    * - ``kfs_pfb``
      - 11,010,048
      - 11,010,048
      - 96 fakeram7_256x256, 576 fakeram7_256x32
-     - 15,694.1
+     - 119,402
+     - 16,138.0
      - 462,316.1
-     - 534
+     - 532
    * - ``kfs_fft``
      - 4,673,664
-     - not finished
-     -
-     -
-     -
-     -
+     - 4,682,496
+     - 558 fakeram7_256x32, 21 fakeram7_64x28, 9 fakeram7_128x64
+     - 901,395
+     - 121,107.7
+     - 196,619.7
+     - 354
    * - ``kfs_separate``
      - 4,718,592
      - 5,111,808
      - 64 fakeram7_2048x39
-     - 5,974.3
+     - 42,029
+     - 6,003.1
      - 214,646.8
-     - 122
+     - 116
    * - ``kfs_stokes``
      - 0
      - 0
      - none
+     - 84,913
      - 10,552.3
      - 0
-     - 678
+     - 608
    * - ``kfs_sk``
      - 10,027,008
      - 10,133,504
      - 1,216 fakeram7_256x32, 128 fakeram7_64x21
-     - 20,975.1
+     - 147,628
+     - 21,868.0
      - 425,509.4
-     - 1,345
+     - 397
    * - ``kfs_integrator``
      - 9,437,184
      - 9,437,184
      - 1,152 fakeram7_256x32
-     - 7,918.7
+     - 54,604
+     - 8,312.8
      - 396,270.7
-     - 237
+     - 192
    * - ``kfs_filterbank``
      - 3,145,728
      - 3,186,688
      - 1,152 fakeram7_64x21, 1,024 fakeram7_64x25
-     - 9,213.1
+     - 67,335
+     - 9,214.3
      - 133,810.6
-     - 523
+     - 389
    * - ``kfs_dma``
      - 786,432
      - 786,432
      - 96 fakeregfile_128x64
-     - 12,371.5
+     - 91,314
+     - 13,179.8
      - 26,418.0
-     - 407
+     - 221
    * - ``kfs_ctrl``
      - 0
      - 0
      - none
-     - 1,631.2
+     - 14,211
+     - 1,878.3
      - 0
-     - 162
+     - 71
+   * - Total
+     - 43,815,040
+     - 44,364,544
+     - 6,094 macros
+     - 1,555,554
+     - 212,838.6
+     - 1,856,279.4
+     - 3,014
 
-The ``kfs_pfb`` and ``kfs_separate`` rows are from a later run of those two
-units on the final RTL, and the ``kfs_ctrl``, ``kfs_dma`` and ``kfs_ingress``
-rows are from before their last timing and diode changes, which add or move
-a few registers only. The synthesis of ``kfs_fft`` at full size passes the
-flow's memory check and generic synthesis, but its final cell mapping (about
-630,000 cells) did not finish in two runs, the longer one stopped by its limit
-of 5,400 seconds (``KFS_SYNTH_TIMEOUT``), so ``make synth`` does not yet exit
-zero. Logical bits come from the elaborated hierarchy of
-every unit, and their total is 43,815,040 bits against the limit of
-44,000,000.
+Logical bits come from the elaborated hierarchy of every unit, and their
+total is 43,815,040 bits against the limit of 44,000,000. A run of
+``syn/run_synth.sh kfs_fft`` alone, before the whole run, gave the same
+``kfs_fft`` figures in 383 seconds.
+
+The largest shared modules of ``kfs_fft`` are listed below, from the module
+list of the same report. Cells and area are for one instance, submodules
+included. The fourteen delay-feedback stages, the six rotator stages and
+every RAM wrapper have their own modules, because their depths, positions
+and twiddle sets differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 14 16
+
+   * - Module of ``kfs_fft``
+     - Instances
+     - Cells each
+     - Cell area each (µm²)
+   * - ``kfs_fft_butterfly`` (delay-feedback lanes and cross-lane stage)
+     - 124
+     - 1,507
+     - 161.0
+   * - ``kfs_fft_cmul`` (rotator stages and lane rotator)
+     - 55
+     - 8,460
+     - 1,044.3
+   * - ``kfs_fft_cmul`` (cross-lane stage)
+     - 2
+     - 8,694
+     - 1,059.8
+   * - ``kfs_twiddle`` with its table
+     - 13
+     - 9,280
+     - 1,144.1
+   * - ``kfs_fft_lane_rotator`` with its 7 multipliers and generators
+     - 1
+     - 125,088
+     - 15,467.9
+   * - ``kfs_fft_cross`` with its butterflies and multipliers
+     - 1
+     - 37,117
+     - 4,626.1
 
 Notes on the figures:
 
@@ -226,30 +334,25 @@ Notes on the figures:
   one constant per entry bit. Flop rings and case tables of those sizes
   become memories over 4,096 bits, which the flow's memory check refuses. The
   largest memory that Yosys collects in the unit is 1,152 bits.
-- ``kfs_sk`` now passes, because its packed pipeline copy ``old_q`` stays in
+- The complex multipliers and twiddle generators hold two thirds of the
+  FFT's cells (57 multipliers and 13 generators, about 603,000 cells), and
+  the 124 butterflies about 187,000.
+- ``kfs_sk`` passes because its packed pipeline copy ``old_q`` stays in
   flops. Its 8-bit mask RAM of 8,192 words takes 128 fakeram7_64x21, which
   hold 172,032 bits for 65,536, because no stand-in shape is narrower.
-- The port registers, row selects and read registers of the wrappers add
-  flops to every unit with macros. ``kfs_ingress`` grew from 4,416.5 to
-  4,529.3 µm² and ``kfs_dma`` from 12,029.4 to 12,371.5 µm², partly for the
-  longer forwarding history of the histogram and the deeper output queue of
-  the DMA. ``kfs_integrator`` fell from 17,607.1 to 7,918.7 µm² and
-  ``kfs_filterbank`` from 13,504.0 to 9,213.1 µm². We have not traced which
-  part of the old wrappers the difference came from.
 - With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
-  capacity and count now go to fakeram7_256x32, with half the rows. This moves
-  the FFT's RAM delay lines and the integrator RAM (1,152 macros, as before)
-  to that shape.
+  capacity and count go to fakeram7_256x32, with half the rows. The FFT's RAM
+  delay lines and the integrator RAM use that shape.
 - The reorder buffer of ``kfs_separate`` is 64 single-port banks of 2,048
   words of 36 bits, and each bank is exactly one fakeram7_2048x39. Every
   fakeram7 shape has the same Liberty area per bit (0.042 µm²), so the macro
   area follows the macro bits, and 2048x39 leaves the fewest bits unused on a
-  36-bit word. The two-port buffer it replaces took 4,096 fakeregfile_32x46
-  (6,029,312 macro bits, 337,563.6 µm² of macro area, 30,206.5 µm² of cells).
+  36-bit word.
 - Macro area dominates every unit with memory. The fakeram figures are
   stand-ins and say nothing about the density of a real memory compiler.
-- Wall times are for one unit at a time beside a timing run on a shared
-  8-core machine, and they vary by up to a factor of two between runs.
+- Wall times are for one unit at a time on a shared 8-core machine beside a
+  layout run and other jobs, and they vary by up to a factor of two between
+  runs.
 
 What was not run
 ----------------
@@ -258,5 +361,7 @@ What was not run
   buffered yet. ``make timing`` synthesizes each unit again, builds the fanout
   trees and times it, as the note on timing at 384 MHz describes.
 - The top level is not synthesized as one block, only unit by unit.
+- Flat synthesis of the units other than ``kfs_fft`` was not repeated on
+  this RTL, so the area that hierarchy costs is not measured.
 - The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which
   checks its syntax and port names but not the paths.
