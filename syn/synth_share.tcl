@@ -1,10 +1,6 @@
-# The slang frontend gives every instance its own module, so identical lanes,
-# butterflies and RAM tiles would each be mapped again. Modules whose RTLIL is
-# equal, up to their own name and the numbering of private names, are merged
-# into one module here, bottom up, so that hierarchical synthesis maps each
-# distinct module once.
-
-# Private names carry a design-wide counter, so renumber them in order of use.
+# MODULE KEY
+# Private names carry a design-wide counter, so they are renumbered in order
+# of use before two modules are compared.
 proc share_module_key { module } {
   set text [tee -q -s result.string dump $module]
   set text [regsub {^\s*autoidx [0-9]+\n} $text ""]
@@ -33,6 +29,10 @@ proc share_base_name { module } {
   return [string range $module 0 [expr { $index - 1 }]]
 }
 
+# MERGE PASSES
+# The slang frontend gives every instance a module of its own, so identical
+# instances would each go through ABC. Equal modules are merged into one, and
+# the passes repeat until the parents of merged modules stop merging.
 set share_top $::env(DESIGN_NAME)
 set share_serial [dict create]
 set share_merged 0
@@ -68,5 +68,6 @@ while { 1 } {
     break
   }
 }
+
 hierarchy -check -top $share_top
 puts "Module sharing merged $share_merged modules in [expr { $share_pass - 1 }] passes"
