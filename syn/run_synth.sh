@@ -21,16 +21,6 @@ common_files=(
   rtl/common/kfs_ram_1r1w.sv
 )
 
-# HIERARCHICAL SYNTHESIS
-# Modules above the platform's keep size (in NAND2 equivalents) keep their
-# hierarchy through mapping, and identical modules are merged first, so that
-# ABC maps each distinct module once. Flat mapping of kfs_fft did not finish.
-hierarchy_settings=(
-  SYNTH_HIERARCHICAL=1
-  SYNTH_MINIMUM_KEEP_SIZE="${KFS_SYNTH_KEEP_SIZE:-1000}"
-  SYNTH_CANONICALIZE_TCL="$root/syn/synth_share.tcl"
-)
-
 # FLOW CALL
 # Arguments are the unit, its top parameters, its files and then the flow
 # targets, which start at the first argument that is not a .sv file.
@@ -38,6 +28,17 @@ flow() {
   local unit="$1"
   local top_params="$2"
   shift 2
+
+  # Modules above the platform's keep size (in NAND2 equivalents) keep their
+  # hierarchy through mapping, and identical modules are merged first, so
+  # that ABC maps each distinct module once. Flat mapping of kfs_fft did not
+  # finish.
+  local hierarchy_settings=(
+    SYNTH_HIERARCHICAL=1
+    SYNTH_MINIMUM_KEEP_SIZE="${KFS_SYNTH_KEEP_SIZE:-1000}"
+    SYNTH_CANONICALIZE_TCL="$root/syn/synth_share.tcl"
+  )
+
   local files=()
   while [ "$#" -gt 0 ] && [[ "$1" == *.sv ]]; do
     files+=("$root/$1")
