@@ -11,23 +11,30 @@ task that is undecided or runs past its time limit is a failure.
 Jobs
 ----
 
-==================  =========  ======================  ==========  ==================
-Job and task        Engine     Kind                    Depth       Result
-==================  =========  ======================  ==========  ==================
-ctrl ``prove``      abc pdr    unbounded proof         none        PASS
-ctrl ``cover``      smtbmc     reachability            72 cycles   PASS, 8 of 8
-                    (yices)                                        reached
-dma ``write``       smtbmc     unbounded proof,        none        PASS
-                    (yices)    4-step induction
-dma ``write_cover`` smtbmc     reachability            24 cycles   PASS, 3 of 3
-                    (yices)                                        reached
-dma ``system``      abc bmc3   bounded                 28 cycles   PASS
-==================  =========  ======================  ==========  ==================
+====================  ==========  ======================  ==========  ===========  ==================
+Job and task          Engine      Kind                    Depth       Time         Result
+====================  ==========  ======================  ==========  ===========  ==================
+ctrl ``prove``        abc pdr     unbounded proof         none        1 min 47 s   PASS
+ctrl ``cover``        smtbmc      reachability            72 cycles   29 s         PASS, 8 of 8
+                      (yices)                                                      reached
+dma ``write``         smtbmc      unbounded proof,        none        1 min 14 s   PASS
+                      (yices)     4-step induction
+dma ``write_cover``   smtbmc      reachability            24 cycles   42 s         PASS, 3 of 3
+                      (yices)                                                      reached
+dma ``slot0``         smtbmc      unbounded proof,        none        4 min 47 s   PASS
+                      (bitwuzla)  1-step induction, ring
+                                  0, at most 7 records
+                                  and 7 bursts
+dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        3 min 30 s   PASS
+                      (bitwuzla)
+dma ``system``        abc bmc3    bounded                 28 cycles   3 min 36 s   PASS
+====================  ==========  ======================  ==========  ===========  ==================
 
-The whole run (``make formal``) took 2 minutes 13 seconds on the shared
-machine. The control job took one minute, most of it in the prove of the
-table bound. The DMA job took 70 seconds with its tasks running side by side,
-the ``system`` task taking all of it and the ``write`` induction 53 seconds.
+The whole run (``make formal``) took 6 minutes 36 seconds on the shared
+machine, 1 minute 47 seconds for the control job and 4 minutes 47 seconds for
+the DMA job. Tasks of one job run side by side (``sby -j 2``), so each time
+above is a task's own elapsed time while it shared the cores with the
+others. The run used 612 CPU seconds, 154% of one core on average.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -176,9 +183,9 @@ DMA harnesses
 
 The DMA is proved at LOG2_POINTS 10, the smallest size, so the FIFOs hold 64
 and 128 words. The 16 record slots per ring, the 32-entry response queue and
-the limit of 32 outstanding bursts do not depend on the size and are proved
-as built. Both rings are 4 KB (256 words) and enabled from reset, so records
-wrap at the ring end and bursts split there.
+the limit of 32 outstanding bursts do not depend on the size and are built
+as they are in the product. Both rings are 4 KB (256 words) and enabled from
+reset, so records wrap at the ring end and bursts split there.
 
 The AXI slave is free. AWREADY, WREADY, BVALID and BRESP may take any value
 in any cycle, with two assumptions taken from AXI4:
@@ -195,12 +202,50 @@ burst offers and the rings' recovered flags are free inputs, so the result
 holds for whatever the rings offer, including every pattern of records that
 free sources can produce. A reset may also fall in any cycle.
 
-``formal/dma/kfs_dma_formal.sv`` holds the whole DMA with free sources on both
-streams. Record starts, ends, aborts and lengths are free, and lengths are at
-most 208 bytes, so a ring 0 record has one 72-byte beat at most and a ring 1
-record has up to five payload words. The host moves each tail only up to the
-published head. Record data and headers are tied to zero because no property
-reads them.
+``formal/dma/kfs_dma_formal.sv`` holds the DMA with free sources. Record
+starts, ends, aborts and lengths are free, and lengths are at most 208 bytes,
+so a record holds at most 13 words: a ring 0 record has one 72-byte beat at
+most and a ring 1 record up to five payload words. Record data and headers
+are tied to zero because no property reads them. The harness builds either
+the whole DMA (``system`` task) or one ring with the write master
+(``slot0`` and ``slot1``, through ``formal/dma/kfs_dma_one_ring.sv``).
+
+Slot proof
+~~~~~~~~~~
+
+The slot tasks prove the slot rule for one ring at a time, unbounded, by
+1-step induction. The other ring is replaced by free burst offers and a free
+recovered flag, which include everything the real ring can offer, so the
+ring under proof meets any mix of traffic from the other ring. Three
+decisions of the ring are made free values (yosys ``cutpoint``): whether the
+free space admits a record, whether a beat fits the FIFO, and how many FIFO
+words and words to the next 4 KB boundary a payload burst may take. The
+proof then holds for any admission and burst-cut decision, and the host's
+tail is left free because only the cut free-space check reads it.
+
+The induction closes only at small occupancy, so the slot tasks cover every
+run in which
+
+* the ring holds at most seven records (``DMA_FORMAL_RECORDS_MAX``), and
+* the slave holds at most seven bursts accepted and unanswered
+  (``DMA_FORMAL_OUTSTANDING_MAX``). The slave keeps AWREADY low while seven
+  are outstanding, which AXI4 allows.
+
+Within these limits every sequence of records, aborts, drops, bus stalls,
+responses and error recoveries of any length is covered, and the slot and
+response pointers wrap many times. At 208 bytes a good record is cut into
+at most four bursts (payload and header each split at most once at the ring
+end), so seven outstanding bursts hold one whole record and part of the
+next. Seven held records are more than the two header slots, so records
+that end aborted for want of a header slot are covered, and so are aborted
+records without bursts between good ones, the pattern of
+``burstless_abort``. The model keeps all 16 slots and the 32-entry queues,
+and the limits bound only how many are in use.
+
+The harness tags every burst when the write master takes its offer with the
+ring, the last flag and the publish-order pointer of the record slot it was
+cut from (``issue_ptr_q`` of the ring), and keeps the tags in age order
+beside the write master's response queue.
 
 DMA properties
 ~~~~~~~~~~~~~~
@@ -219,7 +264,7 @@ no spare response           no B handshake while no burst is outstanding        
 write data order            no WLAST beyond the accepted bursts                  a_w_after_aw, a_wlast
 publication answer          a publication of ring r comes with an OKAY           a_publish_last_burst,
                             response to a last burst of ring r                   a_publish_okay
-publication after recovery  no publication while an error response has come     a_publish_after_recovery
+publication after recovery  no publication while an error response has come      a_publish_after_recovery
                             since the last flush
 flush drains the bus        at a flush nothing is outstanding or waiting for     a_flush_idle
                             data
@@ -227,15 +272,63 @@ no burst after an error     no burst is taken from a ring after an error        
                             response until the flush
 ==========================  ===================================================  ========================
 
-The harness tags every burst with its ring and last flag when a ring hands it
-over, and keeps the tags in its own queue in AW order. The publication rule is
-checked against that queue, not against the write master's.
+The slot tasks prove the slot rule and the invariants below, all as asserted
+properties. For the slot rule the harness finds the first issued slot that
+is not aborted from the slot table by itself and compares the ring's publish
+pointer with it.
 
-The ``system`` task checks, on the whole DMA, all of these and the following:
+==========================  ===================================================  ========================
+Formal property             Rule                                                 SVA twin
+==========================  ===================================================  ========================
+slot rule                   a publication takes the first issued slot that is    a_publish_slot0,
+                            not aborted, so every slot it passes over is         a_publish_slot1
+                            aborted, that slot is closed, and the response is
+                            the one to the last burst cut from that slot
+write engine                the response queue holds exactly the accepted        a_write_engine,
+                            bursts, the bursts without WLAST are those in the    a_write_engine_recovery
+                            write queue, the active burst, the read pipeline
+                            and the output queue, the last two hold at most
+                            eight beats, a beat that leaves its burst open is
+                            read only while the burst is active, and nothing
+                            is outstanding from the flush until recovery ends
+slot window                 at most 16 records are held, and the issue pointer   a_slot_window
+                            lies between the publish and allocation pointers
+                            except while recovery discards
+slot table                  every held slot is closed except the open record's,  a_slot_table,
+                            a slot that is not closed is not aborted, a closed   a_open_record
+                            good slot has a payload word, and the open record
+                            is the newest slot, expects a payload word and is
+                            not issued
+burst former                the state is legal, an offer is valid only in the    a_burst_state,
+                            offer state, the former works on a held slot, the    a_burst_sample,
+                            sampled closed and aborted flags agree with the      a_header_count,
+                            slot, header bursts count up to the eight header     a_payload_last
+                            words and only the burst that reaches eight is
+                            marked last, and payload bursts are never marked
+                            last
+recovery states             the write master's error state and each ring's       a_recovery_state
+                            recovery state agree, recovery keeps the burst
+                            former idle with no open record, and after the
+                            discard no slot is held
+last bursts in flight       with no error, the ring's last bursts accepted and   a_last_in_flight
+                            unanswered (or presented on AW) are exactly one per
+                            issued good slot plus the one pending, in slot
+                            order, every due slot ahead of one has its last
+                            burst further ahead, and a pending last burst waits
+                            on AW or is the youngest accepted burst, before
+                            its data
+==========================  ===================================================  ========================
 
-* a publication takes a closed record slot that is not aborted and whose
-  bursts have all been issued, and every slot it passes over is aborted
-  (twins ``a_publish_slot0`` and ``a_publish_slot1``),
+A last burst is pending from its AW offer being taken until the burst
+former moves the issue pointer past its slot, two cycles later. The harness
+also asserts that its tags follow the write master's response queue, and in
+the slot tasks that the slave's throttle holds the outstanding count to its
+limit. Neither is a property of the design, so neither has a twin. The
+checker keeps its own tag queue, filled from the AW handshakes.
+
+The ``system`` task checks, on the whole DMA, the write-master properties,
+the slot rule and these:
+
 * head moves only at a publication or a ring start (``a_head_steady``) and
   stays inside the ring,
 * a waiting AW keeps its address and length (``a_aw_stable``), and no burst
@@ -246,32 +339,20 @@ The ``system`` task checks, on the whole DMA, all of these and the following:
   holding the word was admitted and after the word was last published. The
   twin (``a_publish_written``) checks every word of every published record.
 
-Invariants
-~~~~~~~~~~
-
-Induction needs the reachable states pinned down. The ``write`` task proves,
-besides the properties, that the response queue holds exactly the accepted
-bursts, that the bursts whose WLAST has not been sent are exactly those in
-the write queue, the active burst, the read pipeline and the output queue,
-and that the output queue (eight words) and the read pipeline (one stage per
-cycle of RAM read latency, so three) never hold more than eight beats
-together.
-An error response leaves the master draining until nothing is outstanding,
-and the flush comes only then.
-
 Bounded check
 ~~~~~~~~~~~~~
 
-The ``system`` task is bounded at 28 cycles, which takes about a minute. Each
-further step costs about 1.5 times the one before, so a bound that reaches a
-publication would run far past the time the formal run allows. In 28 cycles
-from reset the free environment can start both rings, admit, abort and drop
-records, issue bursts, and take responses and error responses, but it cannot
-publish a record. The earlier bounded search of this job, with the bus always
-ready and records of 144 bytes, found the first publication at step 38, and a
+The ``system`` task is bounded at 28 cycles. Each further step costs about
+1.5 times the one before, so a bound that reaches a publication would run far
+past the time the formal run allows. In 28 cycles from reset the free
+environment can start both rings, admit, abort and drop records, issue
+bursts, and take responses and error responses, but it cannot publish a
+record. The earlier bounded search of this job, with the bus always ready
+and records of 144 bytes, found the first publication at step 38, and a
 slower bus or a longer record only delays it. So 28 cycles is not enough for
-the slot rule and the watched-word rule, and those two rest on their twins,
-which run in every DMA unit test and every top-level test.
+the watched-word rule, which rests on its twin in every DMA unit test and
+every top-level test. For the slot rule the bound adds only the full-size
+DMA with both rings, and the unbounded proof is the slot tasks'.
 
 Findings
 ~~~~~~~~
@@ -292,18 +373,43 @@ now takes the first issued slot that is not aborted, and the same simulation
 ends at 288. The ``burstless_abort`` case of the DMA unit test repeats the
 pattern with random records, and fails on the old RTL.
 
+The slot proof found no further fault in the RTL. Its counterexamples to
+induction were states that no run reaches, and each gave one of the
+invariants above: the issue pointer falling behind the publish pointer while
+recovery discards, a stale header flag in the wrap state, a read beat left
+without its burst, and an open record whose expected count is zero.
+
+The slot table reads itself through the publish offset, which the SMT
+memory model takes for a combinational loop, so the slot tasks map memories
+to flops. From the invariants, bitwuzla decides the slot rule in a single
+state in about ten seconds, where yices gave no answer in over a minute.
+The induction step grows steeply with occupancy. On ring 0, in runs
+outside ``make formal`` beside one other job, it took about one minute at
+five records and five bursts, two and a half at six, nearly four at seven and eight minutes at
+eight. At the built capacity of 16 records and 32 bursts no run gave an
+answer (bitwuzla and yices for several minutes each, abc pdr for five
+minutes). We keep seven in ``make formal`` to stay inside its time.
+
 Limits
 ~~~~~~
 
-* The slot rule and the watched-word rule, which together say that a record
-  is published whole and only after all its responses returned OKAY, are
-  proved only within 28 cycles of reset, where no record is published. Their
-  twins check them in simulation. The unbounded part of record atomicity is
-  the bus side, proved in the ``write`` task.
-* An 8-step induction of the slot rule on the whole DMA, with tags on the last
-  bursts and invariants over the slot table, did not close. Each attempt took
-  up to 14 minutes, close to the whole budget of the formal run.
+* The slot rule is proved unbounded in time for runs with at most seven
+  records held per ring and seven bursts outstanding. In runs with more, and
+  for the refusal of a record for want of a slot, the slot rule is checked
+  only by its twins in simulation (the ``axi_error`` test reaches 32
+  outstanding bursts). The write master's own proof holds at every count.
+* The slot rule says that the response is the one to the last burst of the
+  slot. That every earlier burst of the record has been answered then
+  follows from AXI4 ordering on one ID and from the ring cutting a record's
+  bursts in order. Bursts of aborted records are not tagged with a slot,
+  because an aborted slot can leave the table while its bursts are
+  outstanding, and its pointer can come round again.
+* The watched-word rule, which together with the slot rule says that a
+  record is published whole and only after all its writes returned OKAY, is
+  proved only within 28 cycles of reset, where no record is published. Its
+  twin checks it in simulation.
 * The proofs run at 4 KB rings and records of at most 208 bytes. Longer
   records change only the burst former's counts, which the unit tests cover.
 * A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
-  The ``system`` task starts from reset once.
+  The ``system`` and slot tasks start from reset once, and the slot tasks'
+  induction starts from any state that meets the invariants.

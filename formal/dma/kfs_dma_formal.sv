@@ -15,7 +15,17 @@ module kfs_dma_formal
     input logic                               m_axi_awready,
     input logic                               m_axi_wready,
     input logic                               m_axi_bvalid,
-    input logic             [      1:0]       m_axi_bresp
+    input logic             [      1:0]       m_axi_bresp,
+
+    // Offers of the ring left free when only one ring is instantiated
+    input logic                  other_offer_valid,
+    input logic [AXI_ADDR_W-1:0] other_offer_addr,
+    input logic [           3:0] other_offer_len,
+    input logic                  other_offer_header,
+    input logic                  other_offer_last,
+    input logic [           2:0] other_offer_header_word,
+    input logic [AXI_DATA_W-1:0] other_read_data,
+    input logic                  other_recovered
 );
 
   // RESET
@@ -65,6 +75,47 @@ module kfs_dma_formal
   logic                          m_axi_wlast;
   logic                          m_axi_bready;
 
+`ifdef DMA_FORMAL_ONE_RING
+  // Only the ring under proof is built. The other ring is replaced by free
+  // burst offers, which include every offer the real ring can make.
+  localparam int unsigned ONE_RING = `DMA_FORMAL_ONE_RING;
+  localparam logic [RINGS-1:0] CHECKED = RINGS'(1 << ONE_RING);
+
+  kfs_dma_one_ring #(
+      .LOG2_POINTS(10),
+      .RING       (ONE_RING)
+  ) u_dma (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cfg                    (ring[ONE_RING]),
+      .src_ctrl               (ONE_RING == 0 ? integrator_dma_ctrl : filterbank_dma_ctrl),
+      .other_offer_valid      (other_offer_valid),
+      .other_offer_addr       (other_offer_addr),
+      .other_offer_len        (other_offer_len),
+      .other_offer_header     (other_offer_header),
+      .other_offer_last       (other_offer_last),
+      .other_offer_header_word(other_offer_header_word),
+      .other_read_data        (other_read_data),
+      .other_recovered        (other_recovered),
+      .m_axi_awvalid          (m_axi_awvalid),
+      .m_axi_awready          (m_axi_awready),
+      .m_axi_awaddr           (m_axi_awaddr),
+      .m_axi_awlen            (m_axi_awlen),
+      .m_axi_wvalid           (m_axi_wvalid),
+      .m_axi_wready           (m_axi_wready),
+      .m_axi_wlast            (m_axi_wlast),
+      .m_axi_bvalid           (m_axi_bvalid),
+      .m_axi_bready           (m_axi_bready),
+      .m_axi_bresp            (m_axi_bresp)
+  );
+
+  always_comb begin
+    head = '0;
+    head[ONE_RING] = u_dma.head;
+  end
+`else
+  localparam logic [RINGS-1:0] CHECKED = '1;
+
   kfs_dma #(
       .LOG2_POINTS(10)
   ) u_dma (
@@ -103,18 +154,21 @@ module kfs_dma_formal
       .m_axi_bid               ('0),
       .m_axi_bresp             (m_axi_bresp)
   );
+`endif
 
   // BUS MODEL
   // The slave answers only bursts whose last data beat it has taken.
   logic [6:0] accepted;  // AW handshakes not yet answered
   logic [6:0] completed;  // bursts with WLAST taken, not yet answered
   logic       b_fire;
+  logic       b_okay;
   logic       aw_fire;
   logic       w_last_fire;
 
   assign aw_fire     = m_axi_awvalid && m_axi_awready;
   assign w_last_fire = m_axi_wvalid && m_axi_wready && m_axi_wlast;
   assign b_fire      = m_axi_bvalid && m_axi_bready;
+  assign b_okay      = b_fire && !m_axi_bresp[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,9 +192,11 @@ module kfs_dma_formal
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       assume (host_tail[r] < 32'd4096 && host_tail[r][3:0] == 4'd0);
+`ifndef DMA_FORMAL_SLOT
       if (reset_count == 2'd3) begin
         assume (host_tail[r] == tail_q[r] || host_tail[r] == head[r]);
       end
+`endif
     end
   end
 
@@ -174,32 +230,283 @@ module kfs_dma_formal
   end
 
   // RING VIEW
-  logic [RINGS-1:0] publish;
-  logic [RINGS-1:0] ring_start;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned HEADER_WORDS = HEADER_BYTES / 16;
+  localparam logic [2:0] BURST_IDLE = 3'd0;
+  localparam logic [2:0] BURST_WRAP = 3'd1;
+  localparam logic [2:0] BURST_CALC = 3'd2;
+  localparam logic [2:0] BURST_FORM = 3'd3;
+  localparam logic [2:0] BURST_ADDR_LOW = 3'd4;
+  localparam logic [2:0] BURST_ADDR_HIGH = 3'd5;
+  localparam logic [2:0] BURST_OFFER = 3'd6;
+  localparam logic [2:0] REC_NORMAL = 3'd0;
+  localparam logic [2:0] REC_WAIT = 3'd1;
+  localparam logic [2:0] REC_DISCARD = 3'd2;
+  localparam logic [2:0] REC_DONE = 3'd5;
+  localparam logic [1:0] ERR_NONE = 2'd0;
+  localparam logic [1:0] ERR_DRAIN = 2'd1;
+  localparam logic [1:0] ERR_FLUSH = 2'd2;
+
+  logic [RINGS-1:0]                  publish;
+  logic [RINGS-1:0]                  ring_start;
+  logic [RINGS-1:0][      4:0]       publish_ptr;
+  logic [RINGS-1:0][      4:0]       issue_ptr;
+  logic [RINGS-1:0][      4:0]       alloc_ptr;
+  logic [RINGS-1:0][      4:0]       publish_offset;
+  logic [RINGS-1:0][      4:0]       publish_next_ptr;
+  logic [RINGS-1:0][SLOTS-1:0]       slot_closed;
+  logic [RINGS-1:0][SLOTS-1:0]       slot_aborted;
+  logic [RINGS-1:0][SLOTS-1:0][19:0] slot_words;
+  logic [RINGS-1:0]                  record_open;
+  logic [RINGS-1:0][     19:0]       record_expect;
+  logic [RINGS-1:0][      2:0]       burst_state;
+  logic [RINGS-1:0][      2:0]       recovery_state;
+  logic [RINGS-1:0]                  header_phase;
+  logic [RINGS-1:0]                  burst_last;
+  logic [RINGS-1:0]                  burst_closed;
+  logic [RINGS-1:0]                  burst_aborted;
+  logic [RINGS-1:0]                  ring_offer_valid;
+  logic [RINGS-1:0][     19:0]       burst_issued;
+  logic [RINGS-1:0][     19:0]       burst_left;
+  logic [RINGS-1:0][      4:0]       burst_length;
+
+  `define KFS_DMA_RING_VIEW(R, RING) \
+  assign publish[R] = RING.publish; \
+  assign ring_start[R] = RING.start_ring; \
+  assign publish_ptr[R] = RING.publish_ptr_q; \
+  assign issue_ptr[R] = RING.issue_ptr_q; \
+  assign alloc_ptr[R] = RING.alloc_ptr_q; \
+  assign publish_offset[R] = RING.publish_offset; \
+  assign publish_next_ptr[R] = RING.publish_next_ptr; \
+  assign record_open[R] = RING.u_ingest.open_q; \
+  assign record_expect[R] = RING.u_ingest.expect_q; \
+  assign burst_state[R] = RING.burst_q; \
+  assign recovery_state[R] = RING.recovery_q; \
+  assign header_phase[R] = RING.header_phase_q; \
+  assign burst_last[R] = RING.last_q; \
+  assign burst_closed[R] = RING.closed_q; \
+  assign burst_aborted[R] = RING.aborted_q; \
+  assign ring_offer_valid[R] = RING.offer_valid_q; \
+  assign burst_issued[R] = RING.issued_q; \
+  assign burst_left[R] = RING.left_q; \
+  assign burst_length[R] = RING.length_q; \
+  always_comb begin \
+    for (int s = 0; s < SLOTS; s++) begin \
+      slot_closed[R][s] = RING.slot_q[s].closed; \
+      slot_aborted[R][s] = RING.slot_q[s].aborted; \
+      slot_words[R][s] = RING.slot_q[s].words; \
+    end \
+  end
+
+  // The free ring's view repeats the ring under proof, and no property reads it
+`ifdef DMA_FORMAL_ONE_RING
+  `KFS_DMA_RING_VIEW(ONE_RING, u_dma.u_ring)
+  `KFS_DMA_RING_VIEW(1 - ONE_RING, u_dma.u_ring)
+`else
+  `KFS_DMA_RING_VIEW(0, u_dma.u_ring0)
+  `KFS_DMA_RING_VIEW(1, u_dma.u_ring1)
+`endif
+  `undef KFS_DMA_RING_VIEW
+
+  // WRITE MASTER VIEW
+  logic [ 1:0] error_state;
+  logic [ 5:0] write_wr_ptr;
+  logic [ 5:0] write_rd_ptr;
+  logic [ 5:0] response_wr_ptr;
+  logic [ 5:0] response_rd_ptr;
+  logic [31:0] response_ring;
+  logic [31:0] response_last;
+  logic        aw_ring;
+  logic        aw_last;
+  logic [ 5:0] responses_due;
+  logic [ 5:0] queued;
+  logic [ 6:0] lasts_waiting;
+  logic [ 3:0] inflight;
+
+  assign error_state     = u_dma.u_axi_write.error_q;
+  assign write_wr_ptr    = u_dma.u_axi_write.write_wr_ptr_q;
+  assign write_rd_ptr    = u_dma.u_axi_write.write_rd_ptr_q;
+  assign response_wr_ptr = u_dma.u_axi_write.response_wr_ptr_q;
+  assign response_rd_ptr = u_dma.u_axi_write.response_rd_ptr_q;
+  assign aw_ring         = u_dma.u_axi_write.aw_entry_q.ring;
+  assign aw_last         = u_dma.u_axi_write.aw_last_q;
+  assign responses_due   = response_wr_ptr - response_rd_ptr;
+  assign queued          = write_wr_ptr - write_rd_ptr;
+
+  always_comb begin
+    for (int i = 0; i < AXI_OUTSTANDING_MAX; i++) begin
+      response_ring[i] = u_dma.u_axi_write.response_queue_q[i].ring;
+      response_last[i] = u_dma.u_axi_write.response_queue_q[i].last;
+    end
+  end
+
+  // Bursts whose WLAST has not been sent, from the write queue to the output
+  // queue of eight words behind the three-stage read pipeline
+  always_comb begin
+    lasts_waiting = 7'(queued) + 7'(u_dma.u_axi_write.burst_active_q);
+    inflight = '0;
+    for (int i = 0; i < RAM_READ_LATENCY; i++) begin
+      inflight = inflight + 4'(u_dma.u_axi_write.inflight_valid_q[i]);
+      if (u_dma.u_axi_write.inflight_valid_q[i] && u_dma.u_axi_write.inflight_last_q[i]) begin
+        lasts_waiting = lasts_waiting + 7'd1;
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (4'(i) < u_dma.u_axi_write.out_count_q
+          && u_dma.u_axi_write.out_last_q[3'(u_dma.u_axi_write.out_rd_ptr_q + 3'(i))]) begin
+        lasts_waiting = lasts_waiting + 7'd1;
+      end
+    end
+  end
+
+  // The latest beat read for the bus is not a WLAST beat
+  logic youngest_beat_open;
+
+  always_comb begin
+    youngest_beat_open = u_dma.u_axi_write.out_count_q != 0
+        && !u_dma.u_axi_write.out_last_q[3'(u_dma.u_axi_write.out_wr_ptr_q - 3'd1)];
+    for (int i = RAM_READ_LATENCY - 1; i >= 0; i--) begin
+      if (u_dma.u_axi_write.inflight_valid_q[i]) begin
+        youngest_beat_open = !u_dma.u_axi_write.inflight_last_q[i];
+      end
+    end
+  end
+
+  // BURST TAGS
+  // Every burst carries the ring, the last flag and the publish-order pointer
+  // of the record slot it was cut from. The harness keeps the tags of the
+  // accepted bursts in age order, oldest first, so that no invariant needs a
+  // rotating index. Entry 32 is the address being presented, younger than
+  // every accepted burst.
+  localparam int unsigned QUEUE = AXI_OUTSTANDING_MAX;
+  localparam int unsigned TAGS = QUEUE + 1;
+
+  typedef struct packed {
+    logic       ring;
+    logic       last;
+    logic [4:0] slot;
+  } tag_t;
+
+  logic [      4:0] aw_slot_q;
+  tag_t [QUEUE-1:0] tag_q;
+  logic             offer_taken;
+  logic             grant;
+  logic [      5:0] tag_push_index;
+  tag_t [ TAGS-1:0] tag;
+  logic [ TAGS-1:0] tag_valid;
+
+  assign offer_taken    = |u_dma.offer_accept;
+  assign grant          = u_dma.offer_accept[1];
+  assign tag_push_index = responses_due - 6'(b_fire);
+
+  always_ff @(posedge clk) begin
+    if (offer_taken) begin
+      aw_slot_q <= issue_ptr[grant];
+    end
+    for (int k = 0; k < QUEUE; k++) begin
+      if (aw_fire && 6'(k) == tag_push_index) begin
+        tag_q[k] <= '{ring: aw_ring, last: aw_last, slot: aw_slot_q};
+      end else if (b_fire) begin
+        tag_q[k] <= (k + 1 < QUEUE) ? tag_q[k+1] : tag_q[k];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      tag[k]       = tag_q[k];
+      tag_valid[k] = 6'(k) < responses_due;
+    end
+    tag[QUEUE]       = '{ring: aw_ring, last: aw_last, slot: aw_slot_q};
+    tag_valid[QUEUE] = m_axi_awvalid;
+  end
+
+  // Last bursts in flight, per ring and slot. A last burst is pending while
+  // its ring has offered it but not yet moved its issue pointer past the slot.
+  logic [RINGS-1:0]                       pending;
+  logic [RINGS-1:0][SLOTS-1:0]            last_in_flight;
+  logic [RINGS-1:0][      4:0]            issued_slots;
+  logic [RINGS-1:0][      4:0]            allocated_slots;
+  logic [RINGS-1:0][ TAGS-1:0]            last_tag;
+  logic [RINGS-1:0][ TAGS-1:0][      4:0] last_distance;
+  logic [RINGS-1:0][ TAGS-1:0][SLOTS-1:0] last_older;  // slots of older last bursts
+  logic [RINGS-1:0][ TAGS-1:0][SLOTS-1:0] live_before;  // slots ahead of the tag's slot
+  logic [RINGS-1:0][SLOTS-1:0]            live_slots;
+  logic [RINGS-1:0]                       slot_table_ok;
+  logic [RINGS-1:0]                       slot_first;
+  logic [RINGS-1:0][      4:0]            slot_first_offset;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      issued_slots[r] = issue_ptr[r] - publish_ptr[r];
+      allocated_slots[r] = alloc_ptr[r] - publish_ptr[r];
+      pending[r] = burst_last[r] && header_phase[r]
+                 && (burst_state[r] == BURST_CALC || burst_state[r] == BURST_FORM);
+      last_in_flight[r] = '0;
+      for (int k = 0; k < TAGS; k++) begin
+        last_tag[r][k] = tag_valid[k] && tag[k].ring == 1'(r) && tag[k].last;
+        last_distance[r][k] = tag[k].slot - publish_ptr[r];
+        last_older[r][k] = last_in_flight[r];
+        live_before[r][k] = '0;
+        for (int i = 0; i < SLOTS; i++) begin
+          if (5'(i) < last_distance[r][k]) begin
+            live_before[r][k][4'(publish_ptr[r][3:0]+4'(i))] = 1'b1;
+          end
+        end
+        if (last_tag[r][k]) begin
+          last_in_flight[r][tag[k].slot[3:0]] = 1'b1;
+        end
+      end
+
+      // Slots whose last burst must be in flight
+      live_slots[r] = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        logic [3:0] index;
+        index = publish_ptr[r][3:0] + 4'(i);
+        if ((5'(i) < issued_slots[r] && !slot_aborted[r][index])
+            || (5'(i) == issued_slots[r] && pending[r])) begin
+          live_slots[r][index] = 1'b1;
+        end
+      end
+
+      // The slot table between the pointers, and the first slot a publication
+      // may take
+      slot_table_ok[r] = 1'b1;
+      slot_first[r] = 1'b0;
+      slot_first_offset[r] = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        logic [4:0] position;
+        logic [3:0] index;
+        position = publish_ptr[r] + 5'(i);
+        index = position[3:0];
+        if (5'(i) < allocated_slots[r]) begin
+          if (!slot_closed[r][index] && !(record_open[r] && position == alloc_ptr[r] - 5'd1)) begin
+            slot_table_ok[r] = 1'b0;
+          end
+          if (!slot_closed[r][index] && slot_aborted[r][index]) begin
+            slot_table_ok[r] = 1'b0;
+          end
+          if (slot_closed[r][index] && !slot_aborted[r][index] && slot_words[r][index] == 0) begin
+            slot_table_ok[r] = 1'b0;
+          end
+        end
+        if (5'(i) < issued_slots[r] && !slot_aborted[r][index] && !slot_first[r]) begin
+          slot_first[r] = 1'b1;
+          slot_first_offset[r] = 5'(i);
+        end
+      end
+    end
+  end
+
+  // The expected target of a publication, found from the slot table alone
   logic [RINGS-1:0] slot_ready;
 
-  assign publish[0]    = u_dma.u_ring0.publish;
-  assign publish[1]    = u_dma.u_ring1.publish;
-  assign ring_start[0] = u_dma.u_ring0.start_ring;
-  assign ring_start[1] = u_dma.u_ring1.start_ring;
-  // A publication takes a closed slot that is not aborted, and every slot it
-  // passes over is aborted.
   always_comb begin
-    slot_ready[0] = u_dma.u_ring0.publish_offset < u_dma.u_ring0.issued_slots
-                  && u_dma.u_ring0.slot_q[u_dma.u_ring0.publish_next_ptr[3:0]].closed
-                  && !u_dma.u_ring0.slot_q[u_dma.u_ring0.publish_next_ptr[3:0]].aborted;
-    slot_ready[1] = u_dma.u_ring1.publish_offset < u_dma.u_ring1.issued_slots
-                  && u_dma.u_ring1.slot_q[u_dma.u_ring1.publish_next_ptr[3:0]].closed
-                  && !u_dma.u_ring1.slot_q[u_dma.u_ring1.publish_next_ptr[3:0]].aborted;
-    for (int i = 0; i < 16; i++) begin
-      if (5'(i) < u_dma.u_ring0.publish_offset
-          && !u_dma.u_ring0.slot_q[4'(u_dma.u_ring0.publish_ptr_q[3:0] + 4'(i))].aborted) begin
-        slot_ready[0] = 1'b0;
-      end
-      if (5'(i) < u_dma.u_ring1.publish_offset
-          && !u_dma.u_ring1.slot_q[4'(u_dma.u_ring1.publish_ptr_q[3:0] + 4'(i))].aborted) begin
-        slot_ready[1] = 1'b0;
-      end
+    for (int r = 0; r < RINGS; r++) begin
+      slot_ready[r] = slot_first[r] && publish_offset[r] == slot_first_offset[r]
+                    && publish_next_ptr[r] == publish_ptr[r] + slot_first_offset[r]
+                    && slot_closed[r][publish_next_ptr[r][3:0]]
+                    && tag[0].slot == publish_next_ptr[r];
     end
   end
 
@@ -224,6 +531,7 @@ module kfs_dma_formal
     aw_len_q     <= m_axi_awlen;
   end
 
+`ifdef DMA_FORMAL_WATCH
   // WATCHED WORD
   // One free word of each ring is followed from write to publication. Its
   // latest write must have returned OKAY, after the record that holds it was
@@ -242,11 +550,9 @@ module kfs_dma_formal
   logic [RINGS-1:0][7:0] admit_start;
   logic [RINGS-1:0][7:0] admit_end;
   logic [      7:0]      aw_word;
-  logic                  b_okay;
 
   assign watch_word = watch_choice;
   assign aw_word = m_axi_awaddr[11:4];
-  assign b_okay = b_fire && !m_axi_bresp[1];
   assign admit[0] = u_dma.u_ring0.alloc_valid;
   assign admit[1] = u_dma.u_ring1.alloc_valid;
   assign admit_start[0] = u_dma.u_ring0.alloc_start[7:0];
@@ -307,6 +613,7 @@ module kfs_dma_formal
       assume (watch_choice == watch_first);
     end
   end
+`endif
 
   // PROPERTIES
   always_comb begin
@@ -316,11 +623,181 @@ module kfs_dma_formal
       assert (7'(u_dma.outstanding) == accepted + 7'(m_axi_awvalid));
       assert (!b_fire || accepted != 0);
 
+      // Slot rule
       for (int r = 0; r < RINGS; r++) begin
-        // Record atomicity
-        if (publish[r]) begin
+        if (CHECKED[r] && publish[r]) begin
           assert (b_okay && slot_ready[r]);
         end
+      end
+    end else begin
+      assert (!m_axi_awvalid && !m_axi_wvalid);
+    end
+  end
+
+  // OCCUPANCY
+  // The unbounded slot proof closes only for small occupancy, so its tasks
+  // bound the records a ring holds and the bursts the slave accepts ahead of
+  // their responses. The slave bound is an AXI-legal AWREADY throttle.
+`ifdef DMA_FORMAL_RECORDS_MAX
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      if (CHECKED[r]) begin
+        assume (allocated_slots[r] <= 5'(`DMA_FORMAL_RECORDS_MAX));
+      end
+    end
+  end
+`endif
+`ifdef DMA_FORMAL_OUTSTANDING_MAX
+  always_comb begin
+    if (accepted >= 7'(`DMA_FORMAL_OUTSTANDING_MAX)) begin
+      assume (!m_axi_awready);
+    end
+    if (rst_n) begin
+      assert (accepted <= 7'(`DMA_FORMAL_OUTSTANDING_MAX));
+    end
+  end
+`endif
+
+  // INVARIANTS
+  // Each is an asserted property, so the induction proves it too.
+`ifdef DMA_FORMAL_SLOT
+  always_comb begin
+    if (rst_n) begin
+      // Write master
+      assert (u_dma.outstanding <= 6'(AXI_OUTSTANDING_MAX));
+      assert (completed <= accepted);
+      assert (write_wr_ptr == response_wr_ptr);
+      assert (7'(responses_due) == accepted);
+      assert (accepted - completed == lasts_waiting);
+      assert (5'(u_dma.u_axi_write.out_count_q) + 5'(inflight) <= 5'd8);
+      assert (u_dma.u_axi_write.out_wr_ptr_q - u_dma.u_axi_write.out_rd_ptr_q
+              == u_dma.u_axi_write.out_count_q[2:0]);
+      if (error_state[1]) begin
+        assert (accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
+      end
+      if (youngest_beat_open) begin
+        assert (u_dma.u_axi_write.burst_active_q);
+      end
+
+      // The tags follow the write master's response queue
+      for (int k = 0; k < QUEUE; k++) begin
+        if (tag_valid[k]) begin
+          assert (tag[k].ring == response_ring[5'(response_rd_ptr[4:0] + 5'(k))]
+                  && tag[k].last == response_last[5'(response_rd_ptr[4:0] + 5'(k))]);
+        end
+      end
+
+      for (int r = 0; r < RINGS; r++) begin
+        if (!CHECKED[r]) continue;
+
+        // Slot table
+        assert (allocated_slots[r] <= 5'(SLOTS));
+        if (recovery_state[r] != REC_DISCARD) begin
+          assert (issued_slots[r] <= allocated_slots[r]);
+        end
+        assert (slot_table_ok[r]);
+        if (record_open[r]) begin
+          assert (record_expect[r] != 0);
+          assert (alloc_ptr[r] != issue_ptr[r]);
+          assert (!slot_closed[r][4'(alloc_ptr[r][3:0]-4'd1)]);
+        end
+
+        // Burst former
+        assert (burst_state[r] <= BURST_OFFER);
+        assert (ring_offer_valid[r] == (burst_state[r] == BURST_OFFER));
+        if (burst_state[r] != BURST_IDLE) begin
+          assert (issued_slots[r] < allocated_slots[r]);
+        end
+        if (burst_state[r] inside {BURST_FORM, BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
+          if (burst_closed[r]) begin
+            assert (slot_closed[r][issue_ptr[r][3:0]]
+                    && burst_aborted[r] == slot_aborted[r][issue_ptr[r][3:0]]);
+          end else begin
+            assert (!burst_aborted[r]);
+          end
+        end
+        if (burst_state[r] == BURST_WRAP) begin
+          assert (!header_phase[r] && burst_issued[r] == 0);
+        end
+        if (header_phase[r] && burst_state[r] != BURST_IDLE) begin
+          assert (slot_closed[r][issue_ptr[r][3:0]] && !slot_aborted[r][issue_ptr[r][3:0]]);
+          if (burst_state[r] == BURST_ADDR_LOW) begin
+            assert (21'(burst_issued[r]) + 21'(burst_length[r]) <= 21'(HEADER_WORDS));
+            assert (burst_last[r] == (burst_issued[r] + 20'(burst_length[r]) == 20'(HEADER_WORDS)));
+          end else begin
+            assert (burst_issued[r] <= 20'(HEADER_WORDS));
+            assert (burst_last[r] == (burst_issued[r] == 20'(HEADER_WORDS)));
+          end
+          if (burst_state[r] inside {BURST_FORM, BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
+            assert (burst_closed[r] && !burst_aborted[r]);
+          end
+          if (burst_state[r] == BURST_FORM) begin
+            assert (burst_left[r] == 20'(HEADER_WORDS) - burst_issued[r]);
+          end
+        end
+        if (!header_phase[r]) begin
+          if (burst_state[r] inside {BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
+            assert (!burst_last[r]);
+          end
+          if (burst_state[r] != BURST_IDLE && burst_issued[r] != 0) begin
+            assert (!burst_last[r]);
+          end
+          if (burst_state[r] == BURST_FORM && burst_closed[r]) begin
+            assert (burst_left[r] == slot_words[r][issue_ptr[r][3:0]] - burst_issued[r]);
+          end
+        end
+
+        // Recovery
+        assert (recovery_state[r] <= REC_DONE);
+        if (recovery_state[r] != REC_NORMAL) begin
+          assert (burst_state[r] == BURST_IDLE && !record_open[r]);
+        end
+        if (recovery_state[r] > REC_DISCARD) begin
+          assert (allocated_slots[r] == 0 && issued_slots[r] == 0);
+        end
+        case (error_state)
+          ERR_NONE:  assert (recovery_state[r] == REC_NORMAL || recovery_state[r] == REC_DONE);
+          ERR_DRAIN: assert (recovery_state[r] == REC_NORMAL || recovery_state[r] == REC_WAIT);
+          ERR_FLUSH: assert (recovery_state[r] == REC_WAIT);
+          default:   assert (recovery_state[r] >= REC_DISCARD);
+        endcase
+
+        // Last bursts in flight match the issued slots that are not aborted,
+        // in slot order, and a pending last burst has not had its data sent
+        if (error_state == ERR_NONE) begin
+          assert (last_in_flight[r] == live_slots[r]);
+          for (int k = 0; k < TAGS; k++) begin
+            if (last_tag[r][k]) begin
+              assert (last_distance[r][k] < issued_slots[r]
+                      || (last_distance[r][k] == issued_slots[r] && pending[r]));
+              assert (slot_closed[r][tag[k].slot[3:0]] && !slot_aborted[r][tag[k].slot[3:0]]);
+              for (int j = k + 1; j < TAGS; j++) begin
+                if (last_tag[r][j]) begin
+                  assert (last_distance[r][k] < last_distance[r][j]);
+                end
+              end
+              // Every slot ahead of it whose last burst is due has that burst
+              // further ahead in the queue
+              assert ((live_slots[r] & live_before[r][k] & ~last_older[r][k]) == '0);
+            end
+          end
+          if (pending[r]) begin
+            assert ((m_axi_awvalid && aw_ring == 1'(r) && aw_last && aw_slot_q == issue_ptr[r])
+                    || (burst_state[r] == BURST_FORM && queued != 0
+                        && tag[5'(responses_due - 6'd1)] == tag_t
+'{ring: 1'(r), last: 1'b1, slot: issue_ptr[r]}
+            ));
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef DMA_FORMAL_WATCH
+  always_comb begin
+    if (rst_n) begin
+      for (int r = 0; r < RINGS; r++) begin
         if (started_q && head[r] != head_q[r]) begin
           assert (publish_q[r] || ring_start_q[r]);
         end
@@ -338,9 +815,8 @@ module kfs_dma_formal
       if (m_axi_awvalid) begin
         assert (13'(m_axi_awaddr[11:0]) + ((13'(m_axi_awlen) + 13'd1) << 4) <= 13'd4096);
       end
-    end else begin
-      assert (!m_axi_awvalid && !m_axi_wvalid);
     end
   end
+`endif
 
 endmodule

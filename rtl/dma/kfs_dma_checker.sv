@@ -133,13 +133,17 @@ module kfs_dma_checker
 
   // OUTSTANDING BURSTS
   int unsigned accepted;
+  int unsigned completed;  // bursts with WLAST taken, not yet answered
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accepted <= 0;
+      accepted  <= 0;
+      completed <= 0;
     end else begin
       accepted <= accepted + 32'(m_axi_awvalid && m_axi_awready)
                 - 32'(m_axi_bvalid && m_axi_bready);
+      completed <= completed + 32'(m_axi_wvalid && m_axi_wready && m_axi_wlast)
+                 - 32'(m_axi_bvalid && m_axi_bready);
     end
   end
 
@@ -201,12 +205,6 @@ module kfs_dma_checker
     assert property (@(posedge clk) disable iff (!rst_n) !published_unwritten[r]);
   end
 
-  a_publish_slot0 :
-  assert property (@(posedge clk) disable iff (!rst_n) publish[0] |-> publish_target_ready(0));
-
-  a_publish_slot1 :
-  assert property (@(posedge clk) disable iff (!rst_n) publish[1] |-> publish_target_ready(1));
-
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush |-> accepted == 0 && !m_axi_awvalid && !m_axi_wvalid);
@@ -214,12 +212,82 @@ module kfs_dma_checker
   a_no_offer_after_error :
   assert property (@(posedge clk) disable iff (!rst_n) error_since_flush |-> offer_accept == '0);
 
+  // RING VIEW
+  // The slot table, burst former and recovery state of both rings, and the
+  // write engine, read by hierarchical reference.
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned HEADER_WORDS = HEADER_BYTES / 16;
+  localparam logic [2:0] BURST_IDLE = 3'd0;
+  localparam logic [2:0] BURST_WRAP = 3'd1;
+  localparam logic [2:0] BURST_CALC = 3'd2;
+  localparam logic [2:0] BURST_FORM = 3'd3;
+  localparam logic [2:0] BURST_ADDR_LOW = 3'd4;
+  localparam logic [2:0] BURST_ADDR_HIGH = 3'd5;
+  localparam logic [2:0] BURST_OFFER = 3'd6;
+  localparam logic [2:0] REC_NORMAL = 3'd0;
+  localparam logic [2:0] REC_WAIT = 3'd1;
+  localparam logic [2:0] REC_DISCARD = 3'd2;
+  localparam logic [2:0] REC_DONE = 3'd5;
+  localparam logic [1:0] ERR_NONE = 2'd0;
+  localparam logic [1:0] ERR_DRAIN = 2'd1;
+  localparam logic [1:0] ERR_FLUSH = 2'd2;
+
+  logic [RINGS-1:0][      4:0]       publish_ptr;
+  logic [RINGS-1:0][      4:0]       issue_ptr;
+  logic [RINGS-1:0][      4:0]       alloc_ptr;
+  logic [RINGS-1:0][      4:0]       publish_next_ptr;
+  logic [RINGS-1:0][SLOTS-1:0]       slot_closed;
+  logic [RINGS-1:0][SLOTS-1:0]       slot_aborted;
+  logic [RINGS-1:0][SLOTS-1:0][19:0] slot_words;
+  logic [RINGS-1:0]                  record_open;
+  logic [RINGS-1:0][     19:0]       record_expect;
+  logic [RINGS-1:0][      2:0]       burst_state;
+  logic [RINGS-1:0][      2:0]       recovery_state;
+  logic [RINGS-1:0]                  header_phase;
+  logic [RINGS-1:0]                  burst_last;
+  logic [RINGS-1:0]                  burst_closed;
+  logic [RINGS-1:0]                  burst_aborted;
+  logic [RINGS-1:0]                  ring_offer_valid;
+  logic [RINGS-1:0][     19:0]       burst_issued;
+  logic [RINGS-1:0][     19:0]       burst_left;
+  logic [RINGS-1:0][      4:0]       burst_length;
+
+  `define KFS_DMA_CHECKER_RING_VIEW(R, RING) \
+  assign publish_ptr[R] = RING.publish_ptr_q; \
+  assign issue_ptr[R] = RING.issue_ptr_q; \
+  assign alloc_ptr[R] = RING.alloc_ptr_q; \
+  assign publish_next_ptr[R] = RING.publish_next_ptr; \
+  assign record_open[R] = RING.u_ingest.open_q; \
+  assign record_expect[R] = RING.u_ingest.expect_q; \
+  assign burst_state[R] = RING.burst_q; \
+  assign recovery_state[R] = RING.recovery_q; \
+  assign header_phase[R] = RING.header_phase_q; \
+  assign burst_last[R] = RING.last_q; \
+  assign burst_closed[R] = RING.closed_q; \
+  assign burst_aborted[R] = RING.aborted_q; \
+  assign ring_offer_valid[R] = RING.offer_valid_q; \
+  assign burst_issued[R] = RING.issued_q; \
+  assign burst_left[R] = RING.left_q; \
+  assign burst_length[R] = RING.length_q; \
+  always_comb begin \
+    for (int s = 0; s < SLOTS; s++) begin \
+      slot_closed[R][s] = RING.slot_q[s].closed; \
+      slot_aborted[R][s] = RING.slot_q[s].aborted; \
+      slot_words[R][s] = RING.slot_q[s].words; \
+    end \
+  end
+
+  `KFS_DMA_CHECKER_RING_VIEW(0, kfs_dma.u_ring0)
+  `KFS_DMA_CHECKER_RING_VIEW(1, kfs_dma.u_ring1)
+  `undef KFS_DMA_CHECKER_RING_VIEW
+
   // PUBLICATION
   // Every burst carries its ring and last flag in AW order, so the response
   // that publishes can be checked against the burst it answers.
   typedef struct packed {
     logic                  ring;
     logic                  last;
+    logic [4:0]            slot;  // publish-order pointer of the record slot
     logic [7:0]            len;
     logic [AXI_ADDR_W-1:0] addr;
   } burst_tag_t;
@@ -235,7 +303,7 @@ module kfs_dma_checker
     end else begin
       if (m_axi_awvalid && m_axi_awready) begin
         response_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
-                                len: m_axi_awlen, addr: m_axi_awaddr});
+                                slot: address_tag.slot, len: m_axi_awlen, addr: m_axi_awaddr});
       end
       if (m_axi_bvalid && m_axi_bready) begin
         void'(response_tags.pop_front());
@@ -252,21 +320,312 @@ module kfs_dma_checker
     if (|offer_accept) begin
       address_tag.ring <= offer_accept[1];
       address_tag.last <= offer_last[offer_accept[1]];
+      address_tag.slot <= issue_ptr[offer_accept[1]];
     end
   end
 
-  // A publication takes the first issued slot that is not aborted, and that
-  // slot is closed.
-  function automatic logic publish_target_ready(int r);
-    if (r == 0) begin
-      return kfs_dma.u_ring0.publish_offset < kfs_dma.u_ring0.issued_slots
-          && kfs_dma.u_ring0.slot_q[kfs_dma.u_ring0.publish_next_ptr[3:0]].closed
-          && !kfs_dma.u_ring0.slot_q[kfs_dma.u_ring0.publish_next_ptr[3:0]].aborted;
+  // SLOT TABLE AND LAST BURSTS
+  // The invariants that close the unbounded proof of the slot rule, one
+  // assertion per group of the formal harness.
+  logic       [1:0] error_state;
+  logic       [6:0] lasts_waiting;
+  logic       [3:0] inflight_beats;
+  logic             youngest_beat_open;
+  logic       [5:0] queued_writes;
+  logic       [5:0] responses_due;
+  burst_tag_t       flight_tags        [$];
+  logic             aw_tag_valid;
+
+  assign error_state = kfs_dma.u_axi_write.error_q;
+  assign queued_writes = kfs_dma.u_axi_write.write_wr_ptr_q - kfs_dma.u_axi_write.write_rd_ptr_q;
+  assign aw_tag_valid = m_axi_awvalid;
+  assign responses_due = kfs_dma.u_axi_write.response_wr_ptr_q
+                       - kfs_dma.u_axi_write.response_rd_ptr_q;
+
+  // Bursts whose WLAST has not been sent, and whether the latest beat read
+  // for the bus leaves its burst open
+  always_comb begin
+    lasts_waiting = 7'(queued_writes) + 7'(kfs_dma.u_axi_write.burst_active_q);
+    inflight_beats = '0;
+    youngest_beat_open = kfs_dma.u_axi_write.out_count_q != 0
+        && !kfs_dma.u_axi_write.out_last_q[3'(kfs_dma.u_axi_write.out_wr_ptr_q - 3'd1)];
+    for (int i = RAM_READ_LATENCY - 1; i >= 0; i--) begin
+      if (kfs_dma.u_axi_write.inflight_valid_q[i]) begin
+        inflight_beats = inflight_beats + 4'd1;
+        youngest_beat_open = !kfs_dma.u_axi_write.inflight_last_q[i];
+        if (kfs_dma.u_axi_write.inflight_last_q[i]) begin
+          lasts_waiting = lasts_waiting + 7'd1;
+        end
+      end
     end
-    return kfs_dma.u_ring1.publish_offset < kfs_dma.u_ring1.issued_slots
-        && kfs_dma.u_ring1.slot_q[kfs_dma.u_ring1.publish_next_ptr[3:0]].closed
-        && !kfs_dma.u_ring1.slot_q[kfs_dma.u_ring1.publish_next_ptr[3:0]].aborted;
-  endfunction
+    for (int i = 0; i < 8; i++) begin
+      if (4'(i) < kfs_dma.u_axi_write.out_count_q
+          && kfs_dma.u_axi_write.out_last_q[3'(kfs_dma.u_axi_write.out_rd_ptr_q + 3'(i))]) begin
+        lasts_waiting = lasts_waiting + 7'd1;
+      end
+    end
+  end
+
+  logic [RINGS-1:0]            pending;
+  logic [RINGS-1:0][      4:0] issued_slots;
+  logic [RINGS-1:0][      4:0] allocated_slots;
+  logic [RINGS-1:0]            slot_window_ok;
+  logic [RINGS-1:0]            slot_table_ok;
+  logic [RINGS-1:0]            open_record_ok;
+  logic [RINGS-1:0]            burst_state_ok;
+  logic [RINGS-1:0]            burst_sample_ok;
+  logic [RINGS-1:0]            header_count_ok;
+  logic [RINGS-1:0]            payload_last_ok;
+  logic [RINGS-1:0]            recovery_ok;
+  logic [RINGS-1:0]            last_window_ok;
+  logic [RINGS-1:0]            last_slot_ok;
+  logic [RINGS-1:0]            last_order_ok;
+  logic [RINGS-1:0]            last_cover_ok;
+  logic [RINGS-1:0]            pending_place_ok;
+  logic [RINGS-1:0][SLOTS-1:0] last_in_flight;
+  logic [RINGS-1:0][SLOTS-1:0] live_slots;
+  logic [RINGS-1:0]            last_ahead_ok;
+  logic [RINGS-1:0]            publish_target_ready;
+
+  always_comb begin
+    flight_tags = response_tags;
+    if (aw_tag_valid) begin
+      flight_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
+                            slot: address_tag.slot, len: m_axi_awlen, addr: m_axi_awaddr});
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      logic       first_found;
+      logic [4:0] first_offset;
+      logic       seen;
+      logic [4:0] distance_last;
+
+      issued_slots[r] = issue_ptr[r] - publish_ptr[r];
+      allocated_slots[r] = alloc_ptr[r] - publish_ptr[r];
+      pending[r] = burst_last[r] && header_phase[r]
+                 && (burst_state[r] == BURST_CALC || burst_state[r] == BURST_FORM);
+
+      // Slot table between the pointers
+      slot_window_ok[r] = allocated_slots[r] <= 5'(SLOTS)
+          && (recovery_state[r] == REC_DISCARD || issued_slots[r] <= allocated_slots[r]);
+      slot_table_ok[r] = 1'b1;
+      first_found = 1'b0;
+      first_offset = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        logic [4:0] position;
+        logic [3:0] index;
+        position = publish_ptr[r] + 5'(i);
+        index = position[3:0];
+        if (5'(i) < allocated_slots[r]) begin
+          if (!slot_closed[r][index] && !(record_open[r] && position == alloc_ptr[r] - 5'd1)) begin
+            slot_table_ok[r] = 1'b0;
+          end
+          if (!slot_closed[r][index] && slot_aborted[r][index]) begin
+            slot_table_ok[r] = 1'b0;
+          end
+          if (slot_closed[r][index] && !slot_aborted[r][index] && slot_words[r][index] == 0) begin
+            slot_table_ok[r] = 1'b0;
+          end
+        end
+        if (5'(i) < issued_slots[r] && !slot_aborted[r][index] && !first_found) begin
+          first_found  = 1'b1;
+          first_offset = 5'(i);
+        end
+      end
+      open_record_ok[r] = !record_open[r]
+          || (record_expect[r] != 0 && alloc_ptr[r] != issue_ptr[r]
+              && !slot_closed[r][4'(alloc_ptr[r][3:0] - 4'd1)]);
+
+      // The publication takes the first issued slot that is not aborted, so
+      // every slot it passes over is aborted, and the response is the last
+      // burst cut from that slot
+      publish_target_ready[r] = first_found && publish_next_ptr[r] == publish_ptr[r] + first_offset
+          && slot_closed[r][publish_next_ptr[r][3:0]] && response_tags.size() != 0
+          && response_tags[0].slot == publish_next_ptr[r];
+
+      // Burst former
+      burst_state_ok[r] = burst_state[r] <= BURST_OFFER
+          && ring_offer_valid[r] == (burst_state[r] == BURST_OFFER)
+          && (burst_state[r] == BURST_IDLE || issued_slots[r] < allocated_slots[r])
+          && (burst_state[r] != BURST_WRAP || (!header_phase[r] && burst_issued[r] == 0));
+      burst_sample_ok[r] = 1'b1;
+      if (burst_state[r] inside {BURST_FORM, BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
+        if (burst_closed[r]) begin
+          burst_sample_ok[r] = slot_closed[r][issue_ptr[r][3:0]]
+              && burst_aborted[r] == slot_aborted[r][issue_ptr[r][3:0]];
+        end else begin
+          burst_sample_ok[r] = !burst_aborted[r];
+        end
+      end
+      header_count_ok[r] = 1'b1;
+      if (header_phase[r] && burst_state[r] != BURST_IDLE) begin
+        if (!slot_closed[r][issue_ptr[r][3:0]] || slot_aborted[r][issue_ptr[r][3:0]]) begin
+          header_count_ok[r] = 1'b0;
+        end
+        if (burst_state[r] == BURST_ADDR_LOW) begin
+          if (21'(burst_issued[r]) + 21'(burst_length[r]) > 21'(HEADER_WORDS)
+              || burst_last[r] != (burst_issued[r] + 20'(burst_length[r]) == 20'(HEADER_WORDS))) begin
+            header_count_ok[r] = 1'b0;
+          end
+        end else if (burst_issued[r] > 20'(HEADER_WORDS)
+            || burst_last[r] != (burst_issued[r] == 20'(HEADER_WORDS))) begin
+          header_count_ok[r] = 1'b0;
+        end
+        if (burst_state[r] inside {BURST_FORM, BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}
+            && (!burst_closed[r] || burst_aborted[r])) begin
+          header_count_ok[r] = 1'b0;
+        end
+        if (burst_state[r] == BURST_FORM
+            && burst_left[r] != 20'(HEADER_WORDS) - burst_issued[r]) begin
+          header_count_ok[r] = 1'b0;
+        end
+      end
+      payload_last_ok[r] = 1'b1;
+      if (!header_phase[r]) begin
+        if (burst_state[r] inside {BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER} && burst_last[r]) begin
+          payload_last_ok[r] = 1'b0;
+        end
+        if (burst_state[r] != BURST_IDLE && burst_issued[r] != 0 && burst_last[r]) begin
+          payload_last_ok[r] = 1'b0;
+        end
+        if (burst_state[r] == BURST_FORM && burst_closed[r]
+            && burst_left[r] != slot_words[r][issue_ptr[r][3:0]] - burst_issued[r]) begin
+          payload_last_ok[r] = 1'b0;
+        end
+      end
+
+      // Recovery
+      recovery_ok[r] = recovery_state[r] <= REC_DONE
+          && (recovery_state[r] == REC_NORMAL || (burst_state[r] == BURST_IDLE && !record_open[r]))
+          && (recovery_state[r] <= REC_DISCARD || (allocated_slots[r] == 0 && issued_slots[r] == 0));
+      case (error_state)
+        ERR_NONE:  if (!(recovery_state[r] inside {REC_NORMAL, REC_DONE})) recovery_ok[r] = 1'b0;
+        ERR_DRAIN: if (!(recovery_state[r] inside {REC_NORMAL, REC_WAIT})) recovery_ok[r] = 1'b0;
+        ERR_FLUSH: if (recovery_state[r] != REC_WAIT) recovery_ok[r] = 1'b0;
+        default:   if (recovery_state[r] < REC_DISCARD) recovery_ok[r] = 1'b0;
+      endcase
+
+      // Last bursts in flight, oldest first, the presented address last
+      last_in_flight[r] = '0;
+      last_window_ok[r] = 1'b1;
+      last_slot_ok[r] = 1'b1;
+      last_order_ok[r] = 1'b1;
+      seen = 1'b0;
+      distance_last = '0;
+      live_slots[r] = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        logic [4:0] position;
+        position = publish_ptr[r] + 5'(i);
+        if ((5'(i) < issued_slots[r] && !slot_aborted[r][position[3:0]])
+            || (5'(i) == issued_slots[r] && pending[r])) begin
+          live_slots[r][position[3:0]] = 1'b1;
+        end
+      end
+      last_ahead_ok[r] = 1'b1;
+      foreach (flight_tags[k]) begin
+        logic [4:0] distance;
+        distance = flight_tags[k].slot - publish_ptr[r];
+        if (flight_tags[k].ring == 1'(r) && flight_tags[k].last) begin
+          // Every slot ahead whose last burst is due has it further ahead
+          for (int i = 0; i < SLOTS; i++) begin
+            logic [3:0] index;
+            index = publish_ptr[r][3:0] + 4'(i);
+            if (5'(i) < distance && live_slots[r][index] && !last_in_flight[r][index]) begin
+              last_ahead_ok[r] = 1'b0;
+            end
+          end
+          last_in_flight[r][flight_tags[k].slot[3:0]] = 1'b1;
+          if (!(distance < issued_slots[r] || (distance == issued_slots[r] && pending[r]))) begin
+            last_window_ok[r] = 1'b0;
+          end
+          if (!slot_closed[r][flight_tags[k].slot[3:0]]
+              || slot_aborted[r][flight_tags[k].slot[3:0]]) begin
+            last_slot_ok[r] = 1'b0;
+          end
+          if (seen && distance <= distance_last) begin
+            last_order_ok[r] = 1'b0;
+          end
+          seen = 1'b1;
+          distance_last = distance;
+        end
+      end
+      last_cover_ok[r] = 1'b1;
+      for (int i = 0; i < SLOTS; i++) begin
+        logic [4:0] position;
+        position = publish_ptr[r] + 5'(i);
+        if (5'(i) < issued_slots[r]) begin
+          if (last_in_flight[r][position[3:0]] != !slot_aborted[r][position[3:0]]) begin
+            last_cover_ok[r] = 1'b0;
+          end
+        end else if (5'(i) == issued_slots[r]) begin
+          if (last_in_flight[r][position[3:0]] != pending[r]) last_cover_ok[r] = 1'b0;
+        end else if (last_in_flight[r][position[3:0]]) begin
+          last_cover_ok[r] = 1'b0;
+        end
+      end
+
+      // A pending last burst waits at the address channel, or is the youngest
+      // burst and waits for its write data
+      pending_place_ok[r] = !pending[r]
+          || (aw_tag_valid && address_tag.ring == 1'(r) && address_tag.last
+              && address_tag.slot == issue_ptr[r])
+          || (burst_state[r] == BURST_FORM && queued_writes != 0 && response_tags.size() != 0
+              && response_tags[$].ring == 1'(r) && response_tags[$].last
+              && response_tags[$].slot == issue_ptr[r]);
+    end
+  end
+
+  a_publish_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) publish[0] |-> publish_target_ready[0]);
+
+  a_publish_slot1 :
+  assert property (@(posedge clk) disable iff (!rst_n) publish[1] |-> publish_target_ready[1]);
+
+  a_write_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kfs_dma.u_axi_write.write_wr_ptr_q == kfs_dma.u_axi_write.response_wr_ptr_q
+          && 32'(responses_due) == accepted
+          && accepted - completed == 32'(lasts_waiting)
+          && 5'(kfs_dma.u_axi_write.out_count_q) + 5'(inflight_beats) <= 5'd8
+          && (!youngest_beat_open || kfs_dma.u_axi_write.burst_active_q));
+
+  a_write_engine_recovery :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      error_state[1] |-> accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_slots
+    a_slot_window :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_window_ok[r]);
+
+    a_slot_table :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_table_ok[r]);
+
+    a_open_record :
+    assert property (@(posedge clk) disable iff (!rst_n) open_record_ok[r]);
+
+    a_burst_state :
+    assert property (@(posedge clk) disable iff (!rst_n) burst_state_ok[r]);
+
+    a_burst_sample :
+    assert property (@(posedge clk) disable iff (!rst_n) burst_sample_ok[r]);
+
+    a_header_count :
+    assert property (@(posedge clk) disable iff (!rst_n) header_count_ok[r]);
+
+    a_payload_last :
+    assert property (@(posedge clk) disable iff (!rst_n) payload_last_ok[r]);
+
+    a_recovery_state :
+    assert property (@(posedge clk) disable iff (!rst_n) recovery_ok[r]);
+
+    a_last_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        error_state == ERR_NONE |-> last_window_ok[r] && last_slot_ok[r] && last_order_ok[r]
+            && last_cover_ok[r] && last_ahead_ok[r] && pending_place_ok[r]);
+  end
+
 
   // Each ring word is marked when a write of it returns OKAY, and unmarked
   // when a record that holds it is admitted and when it is published. Every
