@@ -14,27 +14,27 @@ Jobs
 ====================  ==========  ======================  ==========  ===========  ==================
 Job and task          Engine      Kind                    Depth       Time         Result
 ====================  ==========  ======================  ==========  ===========  ==================
-ctrl ``prove``        abc pdr     unbounded proof         none        1 min 47 s   PASS
-ctrl ``cover``        smtbmc      reachability            72 cycles   29 s         PASS, 8 of 8
+ctrl ``prove``        abc pdr     unbounded proof         none        1 min 49 s   PASS
+ctrl ``cover``        smtbmc      reachability            72 cycles   30 s         PASS, 8 of 8
                       (yices)                                                      reached
-dma ``write``         smtbmc      unbounded proof,        none        1 min 14 s   PASS
+dma ``write``         smtbmc      unbounded proof,        none        1 min 5 s    PASS
                       (yices)     4-step induction
-dma ``write_cover``   smtbmc      reachability            24 cycles   42 s         PASS, 3 of 3
+dma ``write_cover``   smtbmc      reachability            24 cycles   38 s         PASS, 3 of 3
                       (yices)                                                      reached
-dma ``slot0``         smtbmc      unbounded proof,        none        4 min 47 s   PASS
+dma ``slot0``         smtbmc      unbounded proof,        none        3 min 25 s   PASS
                       (bitwuzla)  1-step induction, ring
                                   0, at most 7 records
                                   and 7 bursts
-dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        3 min 30 s   PASS
+dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        4 min 25 s   PASS
                       (bitwuzla)
-dma ``system``        abc bmc3    bounded                 28 cycles   3 min 36 s   PASS
+dma ``system``        abc bmc3    bounded                 28 cycles   2 min 0 s    PASS
 ====================  ==========  ======================  ==========  ===========  ==================
 
-The whole run (``make formal``) took 6 minutes 36 seconds on the shared
-machine, 1 minute 47 seconds for the control job and 4 minutes 47 seconds for
+The whole run (``make formal``) took 6 minutes 17 seconds on the shared
+machine, 1 minute 49 seconds for the control job and 4 minutes 26 seconds for
 the DMA job. Tasks of one job run side by side (``sby -j 2``), so each time
 above is a task's own elapsed time while it shared the cores with the
-others. The run used 612 CPU seconds, 154% of one core on average.
+others. The run used 573 CPU seconds, 153% of one core on average.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -377,7 +377,7 @@ The slot proof found no further fault in the RTL. Its counterexamples to
 induction were states that no run reaches, and each gave one of the
 invariants above: the issue pointer falling behind the publish pointer while
 recovery discards, a stale header flag in the wrap state, a read beat left
-without its burst, and an open record whose expected count is zero.
+without its burst, and an internal outstanding count of 33.
 
 The slot table reads itself through the publish offset, which the SMT
 memory model takes for a combinational loop, so the slot tasks map memories
