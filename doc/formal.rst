@@ -385,8 +385,8 @@ to flops. From the invariants, bitwuzla decides the slot rule in a single
 state in about ten seconds, where yices gave no answer in over a minute.
 The induction step grows steeply with occupancy. On ring 0, in runs
 outside ``make formal`` beside one other job, it took about one minute at
-five records and five bursts, two and a half at six, nearly four at seven and eight minutes at
-eight. At the built capacity of 16 records and 32 bursts no run gave an
+five records and five bursts, two and a half at six, nearly four at seven
+and eight minutes at eight. At the built capacity of 16 records and 32 bursts no run gave an
 answer (bitwuzla and yices for several minutes each, abc pdr for five
 minutes). We keep seven in ``make formal`` to stay inside its time.
 
@@ -401,9 +401,10 @@ Limits
 * The slot rule says that the response is the one to the last burst of the
   slot. That every earlier burst of the record has been answered then
   follows from AXI4 ordering on one ID and from the ring cutting a record's
-  bursts in order. Bursts of aborted records are not tagged with a slot,
-  because an aborted slot can leave the table while its bursts are
-  outstanding, and its pointer can come round again.
+  bursts in order. Only last bursts enter the invariants. A burst of an
+  aborted record can still be outstanding after its slot has left the
+  table and the slot's pointer has come round again, so its tag names no
+  slot.
 * The watched-word rule, which together with the slot rule says that a
   record is published whole and only after all its writes returned OKAY, is
   proved only within 28 cycles of reset, where no record is published. Its
