@@ -77,7 +77,7 @@ module kfs_dma_ingest
   logic                                 open_q;
   logic                                 parity_q;  // odd beat count so far, ring 0 only
   logic [         19:0]                 written_q;
-  logic [         19:0]                 expect_q;
+  logic [         19:0]                 remaining_q;  // payload words the open record still expects
   logic [         27:0]                 record_start_q;
   logic [         20:0]                 record_words_q;
   logic [         27:0]                 reserve_q;
@@ -118,18 +118,22 @@ module kfs_dma_ingest
   assign written_next = written_base + 20'(beat_count);
   assign fifo_ok = 32'(fifo_occupancy) + 32'(beat_count) <= FIFO_DEPTH;
 
-  // Length checks for both cases, picked by open_q last
-  logic [20:0] written_open;
+  // Length checks for both cases, picked by open_q last. The open record
+  // keeps its remaining words in a register, so the checks that decide a
+  // close compare only against the small beat count and hold no wide adder.
+  logic [20:0] beat_with_header;
+  logic        remaining_high;
   logic        beat_ok_open;
   logic        beat_ok_new;
   logic        end_ok_open;
   logic        end_ok_new;
 
-  assign written_open = {1'b0, written_q} + 21'(beat_count);
-  assign beat_ok_open = written_open <= {1'b0, expect_q};
-  assign beat_ok_new = 21'(beat_count) <= {1'b0, payload_expect};
-  assign end_ok_open = written_open == {1'b0, expect_q};
-  assign end_ok_new = 21'(beat_count) == {1'b0, payload_expect};
+  assign beat_with_header = 21'(HEADER_WORDS) + 21'(beat_count);
+  assign remaining_high = |remaining_q[19:NWRITE_W];
+  assign beat_ok_open = remaining_high || (remaining_q[NWRITE_W-1:0] >= beat_count);
+  assign beat_ok_new = beat_with_header <= length_words_s1;
+  assign end_ok_open = !remaining_high && (remaining_q[NWRITE_W-1:0] == beat_count);
+  assign end_ok_new = beat_with_header == length_words_s1;
   assign beat_ok = fifo_ok && (open_q ? beat_ok_open : beat_ok_new);
   assign end_ok = (open_q ? end_ok_open : end_ok_new) && header_free;
 
@@ -257,12 +261,11 @@ module kfs_dma_ingest
     if (!rst_n) begin
       open_q         <= 1'b0;
       written_q      <= '0;
-      expect_q       <= '0;
+      remaining_q    <= '0;
       record_start_q <= '0;
       record_words_q <= '0;
     end else begin
       if (admit) begin
-        expect_q       <= payload_expect;
         record_start_q <= reserve_q;
         record_words_q <= length_words_s1;
       end
@@ -273,6 +276,8 @@ module kfs_dma_ingest
       end
       if (write_beat) begin
         written_q <= written_next;
+        remaining_q <= open_q ? remaining_q - 20'(beat_count)
+                              : 20'(length_words_s1 - beat_with_header);
       end else if (admit) begin
         written_q <= '0;
       end
