@@ -279,7 +279,7 @@ module kfs_dma_formal
   assign publish_offset[R] = RING.publish_offset; \
   assign publish_next_ptr[R] = RING.publish_next_ptr; \
   assign record_open[R] = RING.u_ingest.open_q; \
-  assign record_expect[R] = RING.u_ingest.expect_q; \
+  assign record_expect[R] = RING.u_ingest.written_q + RING.u_ingest.remaining_q; \
   assign burst_state[R] = RING.burst_q; \
   assign recovery_state[R] = RING.recovery_q; \
   assign header_phase[R] = RING.header_phase_q; \
