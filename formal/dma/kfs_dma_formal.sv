@@ -667,6 +667,7 @@ module kfs_dma_formal
       assert (u_dma.outstanding <= 6'(AXI_OUTSTANDING_MAX));
       assert (completed <= accepted);
       assert (write_wr_ptr == response_wr_ptr);
+      assert (u_dma.u_axi_write.response_empty_q == (response_wr_ptr == response_rd_ptr));
       assert (7'(responses_due) == accepted);
       assert (accepted - completed == lasts_waiting);
       assert (5'(u_dma.u_axi_write.out_count_q) + 5'(inflight) <= 5'd8);

@@ -116,7 +116,16 @@ module kfs_dma_ingest
   assign parity_now = open_q ? parity_q : 1'b0;
   assign written_base = open_q ? written_q : '0;
   assign written_next = written_base + 20'(beat_count);
-  assign fifo_ok = 32'(fifo_occupancy) + 32'(beat_count) <= FIFO_DEPTH;
+
+  // FIFO room for every beat size, compared against constants, so that the
+  // beat count only picks a result and no adder sits before the close decision
+  logic [MAX_WRITE:0] fifo_room;
+
+  for (genvar size = 0; size <= MAX_WRITE; size++) begin : g_fifo_room
+    assign fifo_room[size] = 32'(fifo_occupancy) <= FIFO_DEPTH - size;
+  end
+
+  assign fifo_ok = fifo_room[beat_count];
 
   // Length checks for both cases, picked by open_q last. The open record
   // keeps its remaining words in a register, so the checks that decide a
