@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: ci lint elab test mutants formal model targets synth timing pnr coverage clean
+.PHONY: ci lint elab test mutants formal model targets synth timing pnr netlist coverage clean
 
 ci:
 	scripts/ci.sh
@@ -36,6 +36,12 @@ PNR_PIECES ?= kfs_ctrl:10 kfs_ingress:10
 pnr:
 	status=0; for piece in $(PNR_PIECES); do \
 	  syn/pnr.sh $${piece%%:*} $${piece##*:} || status=1; done; exit $$status
+
+# Netlist test per unit at LOG2_POINTS=10: synthesis, top-level scenario and reset from X.
+# An entry unit=<netlist.v> takes that netlist instead of synthesizing.
+NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress
+netlist:
+	status=0; for unit in $(NETLIST_UNITS); do syn/netlist_test $$unit || status=1; done; exit $$status
 
 coverage:
 	scripts/coverage.sh

@@ -1,11 +1,17 @@
 #!/usr/bin/env bash
-# Builds the top-level testbench once per size: build.sh <log2_points> [rtl|selftest]
+# Builds the top-level testbench once per size: build.sh <log2_points> [rtl|selftest|netlist]
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 log2=${1:-10}
 mode=${2:-rtl}
 units="ingress pfb fft separate stokes sk integrator filterbank dma ctrl"
 out=$root/build/top/obj_${mode}_${log2}
+# Netlist mode swaps the units of KFS_TB_NETLIST_UNITS for KFS_TB_NETLIST_FILES
+netlist_units=""
+if [ "$mode" = netlist ]; then
+  netlist_units=${KFS_TB_NETLIST_UNITS:?units to swap}
+  out=$root/build/top/obj_netlist_${KFS_TB_NETLIST_LABEL:-${netlist_units// /_}}_${log2}
+fi
 mkdir -p "$out"
 cd "$root"
 
@@ -37,9 +43,14 @@ else
   design=(rtl/common/kfs_pkg.sv "${design[@]/rtl\/common\/kfs_pkg.sv/}")
   design=($(printf '%s\n' "${design[@]}" | awk 'NF && !seen[$0]++'))
   design=(rtl/common/kfs_pkg.sv dv/tb/kfs_tb_regs_pkg.sv "${design[@]:1}")
+  for unit in $netlist_units; do
+    design=($(printf '%s\n' "${design[@]}" | grep -v "^rtl/$unit/"))
+  done
+  design+=(${KFS_TB_NETLIST_FILES:-})
 
   # Bound checkers
   for unit in $units; do
+    [[ " $netlist_units " == *" $unit "* ]] && continue
     checker=rtl/$unit/kfs_${unit}_checker.sv
     if [ -f "$checker" ]; then
       design+=("$checker")
