@@ -40,7 +40,8 @@ pnr:
 # Netlist test per unit at LOG2_POINTS=10: synthesis, top-level scenario and reset from X.
 # An entry unit=<netlist.v> takes that netlist instead of synthesizing, and
 # units joined by + are swapped in one build.
-NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_filterbank
+NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk \
+                 kfs_filterbank
 netlist:
 	status=0; for entry in $(NETLIST_UNITS); do syn/netlist_test $${entry//+/ } || status=1; done; exit $$status
 
