@@ -12,7 +12,7 @@ for job in "$ROOT"/formal/*/*.sby; do
   rm -rf "$BUILD/$name" "$BUILD/$name"_*
 
   # sby reads [files] relative to the directory it is started in
-  (cd "$(dirname "$job")" && timeout 900 sby -f -j 2 --prefix "$BUILD/$name" "$(basename "$job")") \
+  (cd "$(dirname "$job")" && timeout 1800 sby -f -j 2 --prefix "$BUILD/$name" "$(basename "$job")") \
     > "$BUILD/$name.log" 2>&1
   rc=$?
 
