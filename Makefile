@@ -31,11 +31,11 @@ synth:
 timing:
 	syn/timing_all.sh
 
-# Layout pieces as unit:LOG2_POINTS, one flow run at a time
+# Layout pieces as module:LOG2_POINTS[:NAME=VALUE,...], one flow run at a time
 PNR_PIECES ?= kfs_ctrl:10 kfs_ingress:10
 pnr:
 	status=0; for piece in $(PNR_PIECES); do \
-	  syn/pnr.sh $${piece%%:*} $${piece##*:} || status=1; done; exit $$status
+	  syn/pnr.sh $$(tr ':,' '  ' <<< "$$piece") || status=1; done; exit $$status
 
 coverage:
 	scripts/coverage.sh
