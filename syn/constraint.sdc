@@ -5,10 +5,15 @@ create_clock -name clk -period $clk_period $clk_port
 # PORT BUDGETS
 # Unit ports meet neighbours that launch and capture on the same edge, so
 # each side takes a share of the cycle. The minimum keeps hold checks real.
-set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
-set output_min [expr {0.05 * $clk_period}]
+# The units hang on one balanced clock tree on the chip, so a neighbour's
+# flops see about the same insertion delay as ours. With a propagated clock
+# the tool adds that delay only inside the unit, so the port delays carry an
+# estimate of it. Without it a unit that registers its inputs fails hold.
+set clock_insertion 300
+set input_max [expr {0.30 * $clk_period + $clock_insertion}]
+set input_min [expr {0.05 * $clk_period + $clock_insertion}]
+set output_max [expr {0.30 * $clk_period - $clock_insertion}]
+set output_min [expr {0.05 * $clk_period - $clock_insertion}]
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max $input_max $data_inputs
