@@ -5,21 +5,26 @@ create_clock -name clk -period $clk_period $clk_port
 # PORT BUDGETS
 # Unit ports meet neighbours that launch and capture on the same edge, so
 # each side takes a share of the cycle. The minimum keeps hold checks real.
-# The units hang on one balanced clock tree on the chip, so a neighbour's
-# flops see about the same insertion delay as ours. With a propagated clock
-# the tool adds that delay only inside the unit, so the port delays carry an
-# estimate of it. Without it a unit that registers its inputs fails hold.
-set clock_insertion 300
-set input_max [expr {0.30 * $clk_period + $clock_insertion}]
-set input_min [expr {0.05 * $clk_period + $clock_insertion}]
-set output_max [expr {0.30 * $clk_period - $clock_insertion}]
-set output_min [expr {0.05 * $clk_period - $clock_insertion}]
+set input_max [expr {0.30 * $clk_period}]
+set input_min [expr {0.05 * $clk_period}]
+set output_max [expr {0.30 * $clk_period}]
+set output_min [expr {0.05 * $clk_period}]
 
+# Port delays count from the clock at one of the unit's own flops, not a
+# macro. The neighbours hang on the same balanced tree, and from the bare
+# clock port a unit that registers its inputs fails hold by its whole
+# insertion delay.
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk -reference_pin $reference -max $input_max $data_inputs
+set_input_delay -clock clk -reference_pin $reference -min $input_min $data_inputs
+set_output_delay -clock clk -reference_pin $reference -max $output_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
 
 # PPS
 # The board retimes PPS to clk and it is registered once inside, with no
