@@ -87,9 +87,10 @@ missing = [f"{d} {n} {k}" for d, n in ports for k in ("min", "max") if (d, k, n)
 if missing:
     failures.append(f"{len(missing)} port delays missing, first {missing[0]}")
 
+placed = metric("3_5_place_dp.json", "detailedplace__design__instance__count__stdcell")
 cells = metric("6_report.json", "finish__design__instance__count__stdcell")
 area = metric("6_report.json", "finish__design__instance__area")
-print(f"{unit}: {cells} cells, {area} um2, DRC {drc}, "
+print(f"{unit}: {placed} cells placed, {cells} final, {area} um2, DRC {drc}, "
       + ", ".join(f"{k} {c} {v:.1f}" for (k, c), v in sorted(slacks.items())))
 for failure in failures:
     print(f"{unit}: FAIL {failure}")
