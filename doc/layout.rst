@@ -1,0 +1,204 @@
+Layout
+======
+
+We lay out the design with the stock OpenROAD flow on ASAP7, one piece at a
+time, from one configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``). A piece is a unit or a submodule of a unit at a
+reduced ``LOG2_POINTS``. The flow routes about 30,000 cells an hour on the
+shared 8-core machine and needs about 18 GB for 60,000 cells, so we keep a
+piece near 30,000 cells and run one piece at a time.
+
+Pieces
+------
+
+A piece is written ``module:LOG2_POINTS[:NAME=VALUE,...]``. ``syn/pnr.sh``
+finds the file that defines the module in ``rtl/kfs.f`` and reads the common
+lines of ``rtl/kfs.f``, every line of the module's own folder and the three
+ASAP7 macro shims. ``LOG2_POINTS`` is passed when the module has it, and the
+named parameters follow. Every other parameter keeps its default.
+
+A submodule piece is given the parameters that shape its logic. The FFT stage
+``STAGE`` sets the delay length and whether the stage applies -j, and the DMA
+ring's ``RING`` and ``BEAT_W`` set the FIFO and the input word. The
+``LATENCY`` parameters of the FFT stages only move the constant that a stage
+subtracts from the frame position, so we leave them at their defaults.
+
+We size the pieces from the flow's synthesis step (``KFS_PNR_TARGET=synth
+syn/pnr.sh <piece>``), which stops after synthesis and prints the cell count.
+The counts below are standard cells after synthesis, before the buffers and
+tap cells of placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 12 44
+
+   * - Module and parameters
+     - Size
+     - Cells
+     - Note
+   * - ``kfs_ctrl``
+     - 10
+     - CTRL_CELLS
+     - whole unit
+   * - ``kfs_ingress``
+     - 10
+     - INGRESS_CELLS
+     - whole unit
+   * - ``kfs_integrator``
+     - 10
+     - 26,919
+     - whole unit
+   * - ``kfs_filterbank``
+     - 10
+     - 31,573
+     - whole unit
+   * - ``kfs_separate``
+     - 10
+     - 247,790
+     - reorder banks in flops
+   * - ``kfs_separate``
+     - 13
+     - 42,042
+     - whole unit, reorder banks in macros
+   * - ``kfs_stokes``
+     - 10
+     - 84,913
+     - whole unit, one module
+   * - ``kfs_sk``
+     - 10
+     - 114,715
+     - whole unit
+   * - ``kfs_sk_eval``
+     - 10
+     - 7,839
+     - eight in ``kfs_sk``
+   * - ``kfs_sk_schedule``
+     - 10
+     - 9,675
+     - one in ``kfs_sk``
+   * - ``kfs_pfb``
+     - 10
+     - 88,653
+     - whole unit, one module
+   * - ``kfs_dma``
+     - 10
+     - 126,679
+     - ring 0 FIFO in flops
+   * - ``kfs_dma_ring`` ``RING=0``
+     - 10
+     - 89,150
+     - ring 0 FIFO in flops
+   * - ``kfs_dma_ring`` ``RING=0``
+     - 13
+     - 44,910
+     - ring 0 FIFO in macros
+   * - ``kfs_dma_ring`` ``RING=1,BEAT_W=128``
+     - 10
+     - 29,405
+     - ring 1 FIFO in macros
+   * - ``kfs_dma_axi_write``
+     - 10
+     - 8,601
+     - no size parameter
+   * - ``kfs_fft_sdf_stage`` ``STAGE=0``
+     - 10
+     - 29,292
+     - 64-word delay in flops
+   * - ``kfs_fft_sdf_stage`` ``STAGE=0``
+     - 11
+     - 13,674
+     - 128-word delay in macros
+   * - ``kfs_fft_sdf_stage`` ``STAGE=1`` to ``6``
+     - 10
+     - 20,732, 14,526, 14,003, 11,136, 12,526, 10,207
+     -
+   * - ``kfs_fft_cmul``
+     - 10
+     - 8,854
+     - 31 in ``kfs_fft``, no size parameter
+   * - ``kfs_twiddle``
+     - 10
+     - 8,317
+     - 10 in ``kfs_fft``
+   * - ``kfs_fft_rotator_frame``
+     - 10
+     - 130
+     - 4 in ``kfs_fft``
+   * - ``kfs_fft_cross``
+     - 10
+     - 19,925
+     - one in ``kfs_fft``
+
+The choices follow from these counts.
+
+- ``LOG2_POINTS`` = 10 is the size wherever it works. Arrays of 4,096 bits or
+  less become flops, and at 10 that turns the 64 reorder banks of
+  ``kfs_separate`` into 248,000 cells. At 13 the banks hold 128 words, go into
+  stand-in macros, and the unit has 42,000 cells, so ``kfs_separate`` is laid
+  out at 13.
+- ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
+  fit whole.
+- The FFT is laid out by submodule. The delay-feedback lane stage comes in
+  seven pieces, one per ``STAGE``. From the counts of their parts, a rotator
+  has about 79,000 cells (eight multipliers and a twiddle generator) and the
+  lane rotator about 120,000 (seven of each), so their parts go alone: the
+  complex multiplier ``kfs_fft_cmul``, which every rotator lane repeats, and
+  the twiddle generator ``kfs_twiddle``. The cross-lane stage fits whole. The
+  parts add up to about 490,000 cells for the whole FFT at 10.
+- ``kfs_dma`` is laid out as its two rings and the AXI write master. Ring 0
+  keeps its FIFO banks in flops up to ``LOG2_POINTS`` = 12, so it is laid out
+  at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
+  every size up to 14 and is in macros at 10.
+- ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
+  modules with nothing to split. The own logic of ``kfs_sk`` is about 42,000
+  cells beside its eight kurtosis evaluators and the block schedule. These
+  three go whole, and they need a machine with more memory than ours.
+
+What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
+``kfs_fft_lane_rotator`` around their submodules (input and output registers,
+the tag queue, twiddle indices, the frame position of each rotator and the
+lane 0 delay), and the top level of ``kfs_dma``. ``PNR_PIECES`` in the
+Makefile lists every piece.
+
+Running
+-------
+
+``make pnr`` runs every piece of ``PNR_PIECES``, and a list on the command
+line picks some, for example::
+
+   make pnr PNR_PIECES="kfs_integrator:10 kfs_fft_sdf_stage:10:STAGE=1"
+
+Each piece has its own work area, ``build/pnr/<module>_<size>`` with the
+parameters appended (``kfs_fft_sdf_stage_10_STAGE1``). ``KFS_PNR_CORES`` sets
+the flow's threads, ``KFS_PNR_TIMEOUT`` its time limit (4 hours), and
+``KFS_PNR_CHECK_ONLY=1`` repeats only the check on an earlier run.
+
+Sign-off check
+--------------
+
+``syn/pnr_check.py`` fails a piece unless the router reports no DRC
+violation, every signal net has wires, the setup and hold slack are not
+negative at the slow (WC) and fast (BC) corners with the extracted parasitics,
+and every port has its own minimum and maximum delay in the SDC the flow
+wrote. The timing is ``syn/pnr_sta.tcl`` in OpenROAD on the final database.
+
+Port delays
+-----------
+
+A unit's ports meet flops of its neighbours, which sit on the same balanced
+clock tree. The port budgets are those of the note on synthesis (30% of the
+cycle at most and 5% at least on each side), and they count from the clock at
+one flop of the piece (``-reference_pin``) rather than from the clock port.
+Counted from the port, an input that goes straight into a flop fails hold by
+the whole insertion delay of the piece's own clock tree. In
+``kfs_integrator`` that was about 300 ps, and hold repair stopped at its
+buffer limit with -119 ps left after 6,000 buffers. The reference flop is
+picked among the standard-cell flops, because a macro has its own clock
+branch. PPS comes from the board and keeps delays from the clock port.
+
+Results
+-------
+
+RESULTS_TABLE
+
+NOT_RUN
