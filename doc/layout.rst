@@ -38,11 +38,11 @@ tap cells of placement.
      - Note
    * - ``kfs_ctrl``
      - 10
-     - CTRL_CELLS
+     - 12,081
      - whole unit
    * - ``kfs_ingress``
      - 10
-     - INGRESS_CELLS
+     - not counted
      - whole unit
    * - ``kfs_integrator``
      - 10
@@ -150,8 +150,9 @@ The choices follow from these counts.
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
   every size up to 14 and is in macros at 10.
 - ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
-  modules with nothing to split. The own logic of ``kfs_sk`` is about 42,000
-  cells beside its eight kurtosis evaluators and the block schedule. These
+  modules with nothing to split. The own logic of ``kfs_sk``, its count less
+  those of its eight kurtosis evaluators and the block schedule, is about
+  42,000 cells. These
   three go whole, and they need a machine with more memory than ours.
 
 What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
@@ -190,15 +191,61 @@ clock tree. The port budgets are those of the note on synthesis (30% of the
 cycle at most and 5% at least on each side), and they count from the clock at
 one flop of the piece (``-reference_pin``) rather than from the clock port.
 Counted from the port, an input that goes straight into a flop fails hold by
-the whole insertion delay of the piece's own clock tree. In
-``kfs_integrator`` that was about 300 ps, and hold repair stopped at its
-buffer limit with -119 ps left after 6,000 buffers. The reference flop is
+the whole insertion delay of the piece's own clock tree. In a first run of
+``kfs_integrator`` the worst hold slack after clock tree synthesis was
+-304 ps on its input register, and hold repair stopped at its limit of 6,000
+buffers with -119 ps left. The reference flop is
 picked among the standard-cell flops, because a macro has its own clock
 branch. PPS comes from the board and keeps delays from the clock port.
 
 Results
 -------
 
-RESULTS_TABLE
+Each row is one run of ``syn/pnr.sh`` for the piece, as ``make pnr`` calls
+it, with ``KFS_PNR_CORES=4`` on the shared machine beside other jobs. Cells are
+standard cells after detailed placement and in the final database, slack is
+in picoseconds, and wall time is the flow alone, without the check.
 
-NOT_RUN
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 6 9 9 9 9 8 8 12
+
+   * - Piece
+     - Cells placed, final
+     - DRC
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Unrouted nets
+     - Wall (s)
+     - Check
+   * - ``kfs_fft_cmul:10``
+     - 9,209, 9,309
+     - 0
+     - 462.2
+     - 1,198.6
+     - 109.2
+     - 52.4
+     - 0
+     - 2,388
+     - pass
+   * - ``kfs_integrator:10``
+     - INTEGRATOR_ROW
+
+``kfs_fft_cmul`` was laid out while the port delays still counted from the
+clock port, and ``syn/pnr_check.py`` passed it then (setup 591.0 and
+1,271.1 ps, hold 28.7 and 52.4 ps at WC and BC). The row gives the sign-off
+timing of the same layout with the current constraint file. Its worst setup
+path runs from the ``data_in`` port into the first partial product register
+(``im_re_s1``).
+
+Not run
+-------
+
+Every other piece of ``PNR_PIECES`` has not been laid out with the current
+constraint file, ``kfs_ctrl`` and ``kfs_ingress`` included. ``kfs_stokes``, ``kfs_pfb``
+and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
+pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
+memory of this machine next to other work. The first three need a split of
+their own logic in the RTL, or a larger machine.
