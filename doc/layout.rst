@@ -230,8 +230,6 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 0
      - 2,388
      - pass
-   * - ``kfs_integrator:10``
-     - INTEGRATOR_ROW
 
 ``kfs_fft_cmul`` was laid out while the port delays still counted from the
 clock port, and ``syn/pnr_check.py`` passed it then (setup 591.0 and
@@ -243,8 +241,11 @@ path runs from the ``data_in`` port into the first partial product register
 Not run
 -------
 
-Every other piece of ``PNR_PIECES`` has not been laid out with the current
-constraint file, ``kfs_ctrl`` and ``kfs_ingress`` included. ``kfs_stokes``, ``kfs_pfb``
+``kfs_integrator`` at 10 passed clock tree synthesis with the current
+constraint file (1,352 hold buffers), and its detailed routing had not
+finished when this note was written. Every other piece of ``PNR_PIECES`` has
+not been laid out with the current constraint file, ``kfs_ctrl`` and
+``kfs_ingress`` included. ``kfs_stokes``, ``kfs_pfb``
 and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
 pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
 memory of this machine next to other work. The first three need a split of
