@@ -42,8 +42,8 @@ tap cells of placement.
      - whole unit
    * - ``kfs_ingress``
      - 10
-     - not counted
-     - whole unit
+     - 32,669
+     - whole unit (count from ``syn/netlist_test``, the same synthesis step)
    * - ``kfs_integrator``
      - 10
      - 26,919
@@ -220,6 +220,16 @@ in picoseconds, and wall time is the flow alone, without the check.
      - Unrouted nets
      - Wall (s)
      - Check
+   * - ``kfs_ctrl:10``
+     - 15,441 final
+     - 0
+     - 354.0
+     - 726.4
+     - 27.4
+     - 36.2
+     - 0
+     - 3,871
+     - pass
    * - ``kfs_fft_cmul:10``
      - 9,209, 9,309
      - 0
@@ -230,6 +240,9 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 0
      - 2,388
      - pass
+
+``kfs_ctrl`` was laid out on the RTL before the table access tag, while the
+port delays still counted from the clock port, and was not run again since.
 
 ``kfs_fft_cmul`` was laid out while the port delays still counted from the
 clock port, and ``syn/pnr_check.py`` passed it then (setup 591.0 and
@@ -245,7 +258,9 @@ Not run
 constraint file (1,352 hold buffers), and its detailed routing had not
 finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ctrl`` and
-``kfs_ingress`` included. ``kfs_stokes``, ``kfs_pfb``
+``kfs_ingress`` included. The one run of ``kfs_ingress`` (old constraint file)
+was stopped in detailed routing by the machine running out of memory, at
+11 GB, beside other layout and simulation jobs. ``kfs_stokes``, ``kfs_pfb``
 and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
 pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
 memory of this machine next to other work. The first three need a split of
