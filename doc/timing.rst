@@ -107,7 +107,7 @@ Unit                Cells    Slack   Input   Output  Worst path
 ==================  =======  ======  ======  ======  ============================================================
 ``kfs_ingress``     26,309   196     196     196     commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         631,672  70      675     1,187   lane rotator ``kfs_twiddle``, inside the coarse-fine product
-``kfs_dma``         76,504   -21     426     925     ring 1 ``written_q`` to the drop counter ``close_drop_count``
+``kfs_dma``         76,408   196     670     946     ring 0 ``length_words_s1`` to the drop counter ``close_drop_count``
 ``kfs_ctrl``        10,689   49      159     49      ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
 ``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
 ``kfs_filterbank``  59,766   358     647     889     ``r3_ctx`` to ``u_pack.s1_low``
@@ -118,26 +118,24 @@ Unit                Cells    Slack   Input   Output  Worst path
 ``kfs_integrator``  45,885   481     1,142   1,061   ``release_data_q`` to the header output
 ==================  =======  ======  ======  ======  ============================================================
 
-Every unit but ``kfs_dma`` meets the margin. The rows of ``kfs_fft`` and
-``kfs_twiddle`` were measured before the RAM wrappers took their read side
-from the shared ``kfs_ram_read_mux``, and the other rows after it. That
-change keeps the cycles of the wrappers and moves a few registers only. The
-constant row select of single-row tilings is gone, and the flop form of
-``kfs_ram_sp`` carries its read flag in one more register. Against the
-previous figures of this table the worst slacks moved by -24 to +141 ps
-(``kfs_dma`` and ``kfs_integrator``). Only ``kfs_dma`` was also timed on the
-RTL just before the change, as described below.
+Every unit meets the margin. The rows of ``kfs_fft`` and ``kfs_twiddle``
+were measured before the RAM wrappers took their read side from the shared
+``kfs_ram_read_mux``, and the other rows after it. That change keeps the
+cycles of the wrappers and moves a few registers only. The constant row select
+of single-row tilings is gone, and the flop form of ``kfs_ram_sp`` carries its
+read flag in one more register. The ``kfs_ctrl`` row was measured before the
+table access tag, and the same script on the tagged RTL gives +108.7 ps.
 
-``kfs_dma`` misses the margin by 21 ps. The worst path runs from the
-written-word count of the ring 1 ingest (``written_q``) through the length
-check into the upper bits of the drop counter (``close_drop_count``), and
-does not pass through a RAM wrapper. The same script on the RTL just before
-the shared read multiplexer gives +3.2 ps on the same path with 76,500 cells.
-Both netlists hold the same flops, so the 24 ps are the spread of the
-mapping, and the path needs more room in the DMA itself. The ingest already
-forms the wide drop counter, credit and free-space sums from registers, and
-the late admission outcome only picks among them. The next eight endpoints,
-all in the drop counters, are 33 to 201 ps clear.
+``kfs_dma`` missed the margin by 21 to 162 ps on the RTL before its last
+change, on a path from the written-word count of an ingest (``written_q``)
+through the length check into the upper bits of the drop counter
+(``close_drop_count``). Three runs of the same script on nearly the same
+logic spread from +3 to -162 ps, so the path had no room of its own. The
+ingest now keeps the words that the open record still expects in a register
+(``remaining_q``) and compares the FIFO level against a constant for every
+beat size, so the close decision holds no wide adder. The row above is that
+RTL. The link check below was run with the earlier ``kfs_dma`` port figures
+(426 and 925 ps), which the new ones only improve.
 
 ``kfs_ctrl`` decodes the APB address in the setup phase and serves the
 access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
