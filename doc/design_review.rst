@@ -291,3 +291,63 @@ reported the cases below.
      - minor
      - The cell area is measured instead of estimated.
      - ``make synth`` (``kfs_separate`` cell area in the synthesis note).
+
+Review of the table access tag and the stray write response
+-----------------------------------------------------------
+
+Two protocol rules were added to the plan: a tag on every table request that
+control matches against the answer, and the handling of a write response
+that comes with no burst outstanding. The changed plan was reviewed by a
+reviewer who had only the requirements and the two rules. Both faults rated
+serious need an AXI slave that breaks the AXI4 rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - A 4-bit tag repeats every 16 requests. A unit that keeps a request
+       after control has withdrawn it could answer the 17th request with
+       the old data, and a unit that detected new requests by comparing tags
+       would miss one 16 requests later.
+     - serious
+     - No change to the design. A unit starts an access only on a request
+       it has not answered, the request is low for at least three cycles
+       between accesses, and every unit answers from a fixed pipeline of a
+       few cycles. The residue (an answer more than 15 accesses late) is in
+       the README known issues.
+     - Control unit test ``test_table_late_answer`` (``ctrl_unit``). Tag
+       assertions in the control, PFB, ingress and filterbank checkers.
+   * - A done and the timeout in the same cycle had no stated order, and a
+       write that times out may still be carried out.
+     - minor
+     - A done with the access's tag in cycle a+64 completes the access. The
+       Table windows section of the interface note says that a timed-out
+       write may have taken effect.
+     - Control unit test of the timeout in every state (``ctrl_unit``).
+   * - A slave that answers a burst in the cycle of its own AW handshake
+       gives a stray response, and the burst then stays outstanding, so error
+       recovery waits for a response that never comes.
+     - serious
+     - No change. A B handshake cannot legally come before the cycle after
+       the AW and WLAST handshakes. The DMA detects a response with nothing
+       outstanding only, and the README lists the other slave faults as
+       undetected.
+     - Top-level cases ``stray_response`` and ``stray_response_busy``, DMA
+       unit case ``stray_response``.
+   * - A slave that answers a burst before its WLAST, or answers a burst
+       twice, makes the DMA publish a record whose last words are not yet
+       written.
+     - serious
+     - No change, for the same reason. Listed in the README known issues.
+     - None. The testbench's slave keeps the AXI4 rules except where a case
+       asks for a stray response.
+   * - Records discarded by the error recovery of a stray response were not
+       said to be counted.
+     - minor
+     - They are counted as dropped, as for every error response (Output DMA
+       note, AXI error).
+     - Top-level case ``stray_response`` (drop counters against the model).

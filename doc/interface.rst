@@ -623,6 +623,9 @@ cycle a+65 at the latest, running, stopped or just after reset. For an access
 that is already waiting when the internal reset is released, a is R+3 (see
 Reset). Each unit answers within a few cycles in every state (the unit notes
 give the timing), so the bound is reached only when a unit fails to answer.
+A done with the access's tag in cycle a+64 still completes the access
+normally. A write that ends with the timeout may or may not have taken
+effect in the unit.
 
 A done that comes after its access has timed out carries that access's tag,
 so it is ignored by each of the next 15 requests, including one to the same
