@@ -701,6 +701,7 @@ module kfs_dma_formal
           assert (record_expect[r] != 0);
           assert (alloc_ptr[r] != issue_ptr[r]);
           assert (!slot_closed[r][4'(alloc_ptr[r][3:0]-4'd1)]);
+          assert (slot_words[r][4'(alloc_ptr[r][3:0]-4'd1)] == record_expect[r]);
         end
 
         // Burst former

@@ -455,9 +455,12 @@ module kfs_dma_checker
           first_offset = 5'(i);
         end
       end
+      // The burst former cuts an open record against its slot's expected
+      // words, so they must match the ingest's own count
       open_record_ok[r] = !record_open[r]
           || (record_expect[r] != 0 && alloc_ptr[r] != issue_ptr[r]
-              && !slot_closed[r][4'(alloc_ptr[r][3:0] - 4'd1)]);
+              && !slot_closed[r][4'(alloc_ptr[r][3:0] - 4'd1)]
+              && slot_words[r][4'(alloc_ptr[r][3:0] - 4'd1)] == record_expect[r]);
 
       // The publication takes the first issued slot that is not aborted, so
       // every slot it passes over is aborted, and the response is the last
