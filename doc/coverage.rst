@@ -98,24 +98,24 @@ The run of ``make coverage`` in ``make ci`` on the present tests gives:
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
-common      95/98 (96.9%)       27/30 (90.0%)
-ctrl        487/493 (98.8%)     206/209 (98.6%)
-dma         485/486 (99.8%)     212/215 (98.6%)
+common      64/66 (97.0%)       16/18 (88.9%)
+ctrl        488/494 (98.8%)     206/209 (98.6%)
+dma         487/488 (99.8%)     214/217 (98.6%)
 fft         332/336 (98.8%)     106/106 (100.0%)
-filterbank  384/384 (100.0%)    123/125 (98.4%)
-ingress     602/646 (93.2%)     335/382 (87.7%)
+filterbank  386/386 (100.0%)    123/125 (98.4%)
+ingress     624/649 (96.1%)     356/384 (92.7%)
 integrator  138/138 (100.0%)    34/34 (100.0%)
-pfb         161/161 (100.0%)    36/36 (100.0%)
+pfb         163/163 (100.0%)    36/36 (100.0%)
 separate    164/164 (100.0%)    51/51 (100.0%)
 sk          329/329 (100.0%)    92/92 (100.0%)
 stokes      132/133 (99.2%)     33/34 (97.1%)
-**total**   3309/3368 (98.2%)   1255/1314 (95.5%)
+**total**   3307/3346 (98.8%)   1267/1306 (97.0%)
 ==========  ==================  ==================
 
 The twiddle tables are now one constant per entry bit, so they hold far fewer
 points than before. Without the two generated constant tables
 (``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
-reaches 3088/3099 lines (99.6%) and 1043/1058 branches (98.6%).
+reaches 3067/3077 lines (99.7%) and 1036/1050 branches (98.7%).
 
 Both totals pass the 90% mark, and ``make coverage`` passes. One cover point,
 ``filterbank_record_aborted``, is reached only in the filterbank unit test,
@@ -137,25 +137,25 @@ The least-covered files, and the tests that would reach them:
      - Branches
      - Missing, and what would reach it
    * - ``kfs_ingress_sine_table``
-     - 214/258 (83%)
-     - 212/256 (83%)
-     - 44 table entries that the test tones never visit. A tone whose step
+     - 233/258 (90%)
+     - 231/256 (90%)
+     - 25 table entries that the test tones never visit. A tone whose step
        walks every quarter-wave index would reach them.
-   * - ``kfs_ram_sp`` and ``kfs_ram_1r1w``
-     - 90/93 (97%)
-     - 25/28 (89%)
-     - The body of the row-select function ``row_of``. The macro build of
-       the RAM wrapper test calls it on every access, but only from port
-       connections, and the merged data show no hit on its lines. We have
-       not found out why.
+   * - ``kfs_ram_read_mux``
+     - 24/26 (92%)
+     - 6/8 (75%)
+     - The body of the row-select function ``row_of``, shared by both RAM
+       wrappers. The macro build of the RAM wrapper test calls it on every
+       access, but its branch is on a parameter, and the merged data show no
+       hit on its lines. We have not found out why.
    * - ``kfs_ingress_source``
      - 98/98 (100%)
      - 18/20 (90%)
      - Clipping of tone plus noise. A test-source case at full amplitude would
        reach it.
    * - ``kfs_filterbank_table``
-     - 39/39 (100%)
-     - 18/20 (90%)
+     - 48/48 (100%)
+     - 21/23 (91%)
      - A table access while the RAM port is busy.
 
 The coverage build of the control unit test adds ``-Wno-UNOPTFLAT``, because

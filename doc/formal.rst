@@ -298,8 +298,9 @@ slot window                 at most 16 records are held, and the issue pointer  
 slot table                  every held slot is closed except the open record's,  a_slot_table,
                             a slot that is not closed is not aborted, a closed   a_open_record
                             good slot has a payload word, and the open record
-                            is the newest slot, expects a payload word and is
-                            not issued
+                            is the newest slot, expects a payload word, is
+                            not issued, and its slot holds the words that the
+                            ingest still expects plus those it has written
 burst former                the state is legal, an offer is valid only in the    a_burst_state,
                             offer state, the former works on a held slot, the    a_burst_sample,
                             sampled closed and aborted flags agree with the      a_header_count,

@@ -230,6 +230,16 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 0
      - 3,871
      - pass
+   * - ``kfs_dma_axi_write:10``
+     - 9,386, 9,554
+     - 0
+     - 619.4
+     - 849.9
+     - 67.3
+     - 30.6
+     - 0
+     - 2,426
+     - pass
    * - ``kfs_fft_cmul:10``
      - 9,209, 9,309
      - 0

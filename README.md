@@ -69,12 +69,13 @@ Other targets run outside CI because they take long.
 |---|---|
 | `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL, full rate included (about 50 minutes) |
 | `make model` | the target measurements on the reference model at 2^17 |
-| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, SRAM bits and cell area (hours, most of it in the FFT) |
-| `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin |
-| `make pnr` | layout of each piece of `PNR_PIECES` (unit and `LOG2_POINTS`) with the stock OpenROAD flow, then the sign-off check of `syn/pnr_check.py` |
+| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, hierarchy kept and identical modules mapped once, SRAM bits, cells and cell area (about 50 minutes) |
+| `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin, then the budget check of every path between units |
+| `make pnr` | layout of each piece of `PNR_PIECES` (a unit or submodule, its `LOG2_POINTS` and parameters) with the stock OpenROAD flow, then the sign-off check of `syn/pnr_check.py` |
+| `make netlist` | each unit of `NETLIST_UNITS` synthesized at `LOG2_POINTS`=10, played in the top-level testbench against the model, and started from X in Icarus |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, Verible, Icarus Verilog for the netlist check,
+Python 3 with NumPy and SciPy, Verible, Icarus Verilog for the netlist reset check,
 and the OpenROAD flow scripts for `make synth`, `make timing` and `make pnr`. `.ci/run` installs the Python packages.
 
 ## Verification
@@ -99,70 +100,87 @@ initial state on fixed seeds.
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01, 2^17 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, AWREADY and WREADY low 40% of cycles, responses up to 768 cycles late), 2^17 | none | none (4 of 4 ring 0 and 334 of 334 ring 1 records matched, both drop counters 0, 32 bursts outstanding at peak) | `make targets` (`full_rate_full_size`) |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
-| Top-level runs passing (38 scenarios and the reset probe, matched record for record, pin by pin and counter by counter with the model), 2^10 | all | 39 of 39 | `make coverage` |
+| Top-level runs passing (53 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 54 of 54 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
-| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +3 ps (`kfs_dma`) to +634 ps, every unit | `make timing` |
-| RTL line and branch coverage, 2^10 suite | 90% | 98.2% lines, 95.5% branches | `make coverage` |
+| Standard cells and cell area at full size, all units | reported | 1,555,554 cells, 212,838.6 um2 (macros 1,856,279.4 um2) | `make synth` |
+| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +49 ps (`kfs_ctrl`) to +641 ps, every unit | `make timing` |
+| Paths between units against their link budget | 0 or more | every one of 66 links, worst margin 566 ps | `make timing` |
+| RTL line and branch coverage, 2^10 suite | 90% | 98.8% lines, 97.0% branches | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
-| Layout of `kfs_ctrl` at `LOG2_POINTS`=10 | routed, no DRC, no negative slack at both corners | 14,856 cells, DRC 0, setup +73.3 ps (slow) and +588.2 ps (fast), hold +24.4 ps and +36.4 ps | `make pnr` |
+| Formal proofs | pass | every task: commit (unbounded), DMA write master (unbounded), DMA slot rule per ring (unbounded at up to 7 records and 7 bursts outstanding), DMA system (28 cycles) | `make formal` |
+| Layout, sign-off at both corners | every piece | `kfs_ctrl`, `kfs_fft_cmul` and `kfs_dma_axi_write` at 10 pass, the other pieces are not laid out (see Known issues) | `make pnr` |
+| Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl`, `kfs_dma`, `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise` | `make netlist` |
 
-The `make targets` figures come from one run on the RTL before the last timing
-changes of the control unit, the DMA ingest and the FFT multiplier. Those
-changes keep every port cycle and result, which the unit tests, the top-level
-suite and an equivalence check of the DMA ingest show.
+The `make targets` figures come from one run on the RTL before the timing
+changes of the control unit, the DMA ingest and the FFT multiplier, the
+shared RAM read multiplexer, the table access tag and the handling of a
+write response with nothing outstanding. Those changes keep every port cycle
+and result in normal traffic, which the unit tests and the top-level suite
+show. The `make synth` figures come from the RTL before the read multiplexer,
+the table tag and the last DMA ingest change, which change no memory.
+`make netlist` ran on the RTL before the table tag and the stray-response
+change, which touch `kfs_ctrl`, `kfs_dma` and the table responders, and
+`kfs_ctrl` passed again on the present RTL.
 
-`doc/synthesis.rst` gives the bits, macros and cell area per unit,
-`doc/timing.rst` the slack per unit and the check of paths between units, and
-`doc/formal.rst` the proofs.
+`doc/synthesis.rst` gives the bits, macros, cells and area per unit,
+`doc/timing.rst` the slack per unit and the check of paths between units,
+`doc/formal.rst` the proofs, `doc/layout.rst` the layout pieces and
+`dv/netlist/README.rst` the netlist tests.
 
 ## Layout
 
-`make pnr` lays out one unit at a time at `LOG2_POINTS`=10, from
-`syn/config.mk` and `syn/constraint.sdc`, and `syn/pnr_check.py` fails the
-piece unless every net is routed, the router reports no DRC violation, setup
-and hold slack are not negative at the slow (WC) and fast (BC) corners with
-extracted parasitics, and every port has its own minimum and maximum delay in
-the written SDC. We use the smallest size because the flow routes about
-30,000 cells an hour here and 60,000 cells need about 18 GB. `kfs_ctrl` is the
-only piece laid out so far, on the RTL before its setup-phase APB decode. The
-routed netlist leaves reset with every control output known when started from
-X in Icarus (`syn/netlist_xcheck`).
+`make pnr` lays out the design piece by piece from `syn/config.mk` and
+`syn/constraint.sdc`, and `syn/pnr_check.py` fails a piece unless every net
+is routed, the router reports no DRC violation, setup and hold slack are not
+negative at the slow (WC) and fast (BC) corners with extracted parasitics,
+and every port has its own minimum and maximum delay in the written SDC. A
+piece is a whole unit or a submodule with its parameters, at the smallest
+size that keeps it near 30,000 cells, because the flow routes about 30,000
+cells an hour here and 60,000 cells need about 18 GB. Most pieces are at
+`LOG2_POINTS`=10. `kfs_separate` and ring 0 of `kfs_dma` are at 13, where
+their RAM banks are macros rather than flops. The FFT is laid out by its
+stages, multiplier, twiddle generator and cross-lane stage. `doc/layout.rst`
+lists the pieces with their cell counts.
+
+## Status
+
+Every feature of the requirements is built and runs at the top level, and
+every target is met or listed below. No data corruption or hang is known
+with an AXI slave that keeps the AXI4 rules. The block is not released,
+because the layout sign-off of `make pnr` covers only part of the design.
 
 ## Known issues
 
-- Only `kfs_ctrl` has been laid out, and on the RTL before its last timing
-  change. `kfs_ingress` is in `PNR_PIECES` but not run. The other units have
-  34,000 (`kfs_separate`) to 632,000 (`kfs_fft`) cells in `make timing` at
-  full size, and at `LOG2_POINTS`=10 their smaller RAMs turn into flops (the
-  FFT then has about 470,000 cells), so most of them need layout by
-  submodules, which is not built.
-- No synthesized netlist has passed a top-level test. The netlist check from X
-  has run on the `kfs_ctrl` layout only, because no netlist of `kfs_top`
-  exists.
-- `make synth` does not exit zero, because the final cell mapping of `kfs_fft`
-  at full size (about 630,000 cells) did not finish in two runs, the longer
-  one stopped by its 90-minute limit. Its memory check and generic synthesis
-  pass, and `make timing` maps and times the same unit.
-- `kfs_dma` meets the timing margin by only 3 ps, and the paths between
-  `kfs_ctrl` and the other units, and between `kfs_ingress` and `kfs_ctrl`,
-  are not shown to fit by the budget check of `doc/timing.rst`. Hold and the
-  fast corner are checked only by the layout.
-- The DMA's slot rule (a publication takes the right record, whose every word
-  was written) is proved only to depth 28, where no record is published yet.
-  The write master's outstanding-write tracking and the bus side of record
-  atomicity are proved unbounded.
-- A table answer that arrives after the 64-cycle timeout, during the next
-  access to the same unit, would be taken as that access's answer, because
-  table requests carry no tag. The units answer within a few cycles.
+- Layout is complete for three pieces only: `kfs_ctrl` at 10 (on the RTL
+  before the table access tag, with port delays counted from the clock
+  port), `kfs_fft_cmul` and `kfs_dma_axi_write` at 10. The one run of
+  `kfs_ingress` was stopped in detailed routing when the machine ran out of
+  memory beside other jobs, and the other pieces have not been run. `kfs_stokes`, `kfs_pfb` and `kfs_sk`
+  (85,000 to 115,000 cells at 10) need a split of their own logic before they
+  fit a layout run here, and the glue logic of `kfs_fft`, its rotators and
+  `kfs_dma` around their submodules is in no piece.
+- No netlist of `kfs_top` exists, so no netlist test covers the whole block.
+  `kfs_fft` and `kfs_separate` (about 490,000 and 248,000 cells at 10) have
+  no netlist test, and the netlist tests are zero-delay. Only `kfs_ctrl` has
+  passed its netlist test on the present RTL.
+- The DMA's slot rule is proved unbounded only for runs with at most seven
+  records per ring and seven bursts outstanding, and above that by its
+  assertion in simulation. The watched-word rule (every word of a published
+  record written) is proved only to depth 28, where no record is published
+  yet.
+- A table answer is matched to its access by a 4-bit tag, so an answer that
+  comes more than 15 accesses late could still be taken. Every unit answers
+  within a few cycles, and an access ends after 64.
+- The DMA detects only one kind of AXI4 slave fault, a write response with
+  no burst outstanding. A slave that answers a burst in its own AW cycle
+  leaves error recovery waiting until reset, and a slave that answers before
+  WLAST or answers twice can have a record published before its last words
+  are written.
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
-- The reference model accepts a shadow write and a second ARM while a commit
-  is pending during a run, and a second ARM replaces a pending commit while
-  stopped, where the specification refuses both. No case depends on it.
-- The specification leaves open what the DMA does with a write response that
-  has no burst outstanding, what happens when RINGr_IRQ_COUNT or IRQ_TIMEOUT
-  is written while a count is pending, and whether a locked PPS checker ever
-  relocks after a phase jump (it does not). The testbench avoids the first
-  two.
+- The specification fixes the drain time of the chain after a STOP and the
+  cycle in which the filterbank shows a new configuration count only through
+  internal signals, so the top-level tests check a START while draining not
+  at all and the COMMIT_DONE cycle within a window.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
