@@ -221,14 +221,14 @@ in picoseconds, and wall time is the flow alone, without the check.
      - Wall (s)
      - Check
    * - ``kfs_ctrl:10``
-     - 15,441 final
+     - 14,799, 15,016
      - 0
-     - 354.0
-     - 726.4
-     - 27.4
-     - 36.2
+     - 382.5
+     - 738.9
+     - 80.9
+     - 36.0
      - 0
-     - 3,871
+     - 3,851
      - pass
    * - ``kfs_dma_axi_write:10``
      - 9,386, 9,554
@@ -251,8 +251,11 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 2,388
      - pass
 
-``kfs_ctrl`` was laid out on the RTL before the table access tag, while the
-port delays still counted from the clock port, and was not run again since.
+``kfs_ctrl`` was laid out on the present RTL with the present constraint
+file, with ``KFS_PNR_CORES=3``. Its routed netlist leaves reset with every
+control output known in Icarus (``syn/netlist_xcheck``). An earlier layout on
+the RTL before the table access tag, with port delays from the clock port,
+also passed (15,441 cells, setup 354.0 and 726.4 ps, hold 27.4 and 36.2 ps).
 
 ``kfs_fft_cmul`` was laid out while the port delays still counted from the
 clock port, and ``syn/pnr_check.py`` passed it then (setup 591.0 and
@@ -267,8 +270,8 @@ Not run
 ``kfs_integrator`` at 10 passed clock tree synthesis with the current
 constraint file (1,352 hold buffers), and its detailed routing had not
 finished when this note was written. Every other piece of ``PNR_PIECES`` has
-not been laid out with the current constraint file, ``kfs_ctrl`` and
-``kfs_ingress`` included. The one run of ``kfs_ingress`` (old constraint file)
+not been laid out with the current constraint file, ``kfs_ingress``
+included. The one run of ``kfs_ingress`` (old constraint file)
 was stopped in detailed routing by the machine running out of memory, at
 11 GB, beside other layout and simulation jobs. ``kfs_stokes``, ``kfs_pfb``
 and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
