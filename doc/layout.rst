@@ -202,7 +202,7 @@ Results
 -------
 
 Each row is one run of ``syn/pnr.sh`` for the piece, as ``make pnr`` calls
-it, with ``KFS_PNR_CORES=4`` on the shared machine beside other jobs. Cells are
+it, with ``KFS_PNR_CORES`` at 3 or 4 on the shared machine beside other jobs. Cells are
 standard cells after detailed placement and in the final database, slack is
 in picoseconds, and wall time is the flow alone, without the check.
 
@@ -239,6 +239,16 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 30.6
      - 0
      - 2,426
+     - pass
+   * - ``kfs_twiddle:10``
+     - 8,555, 8,601
+     - 0
+     - 1,008.1
+     - 1,695.5
+     - 67.3
+     - 33.5
+     - 0
+     - 1,693
      - pass
    * - ``kfs_fft_cmul:10``
      - 9,209, 9,309

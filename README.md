@@ -108,7 +108,7 @@ initial state on fixed seeds.
 | RTL line and branch coverage, 2^10 suite | 90% | 98.8% lines, 97.0% branches | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Formal proofs | pass | every task: commit (unbounded), DMA write master (unbounded), DMA slot rule per ring (unbounded at up to 7 records and 7 bursts outstanding), DMA system (28 cycles) | `make formal` |
-| Layout, sign-off at both corners | every piece | `kfs_ctrl` (15,016 cells, DRC 0, setup +382.5/+738.9 ps, hold +80.9/+36.0 ps at WC/BC), `kfs_fft_cmul` and `kfs_dma_axi_write` at 10 pass, the other pieces are not laid out (see Known issues) | `make pnr` |
+| Layout, sign-off at both corners | every piece | `kfs_ctrl` (15,016 cells, DRC 0, setup +382.5/+738.9 ps, hold +80.9/+36.0 ps at WC/BC), `kfs_fft_cmul`, `kfs_twiddle` and `kfs_dma_axi_write` at 10 pass, the other pieces are not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl`, `kfs_dma`, `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise` | `make netlist` |
 
 The `make targets` figures come from one run on the RTL before the timing
@@ -120,7 +120,7 @@ show. The `make synth` figures come from the RTL before the read multiplexer,
 the table tag and the last DMA ingest change, which change no memory.
 `make netlist` ran on the RTL before the table tag and the stray-response
 change, which touch `kfs_ctrl`, `kfs_dma` and the table responders, and
-`kfs_ctrl` passed again on the present RTL.
+`kfs_ctrl` and `kfs_ingress` passed again on the present RTL.
 
 `doc/synthesis.rst` gives the bits, macros, cells and area per unit,
 `doc/timing.rst` the slack per unit and the check of paths between units,
@@ -151,8 +151,8 @@ because the layout sign-off of `make pnr` covers only part of the design.
 
 ## Known issues
 
-- Layout is complete for three pieces only: `kfs_ctrl`, `kfs_fft_cmul` and
-  `kfs_dma_axi_write` at 10. The one run of
+- Layout is complete for four pieces only: `kfs_ctrl`, `kfs_fft_cmul`,
+  `kfs_twiddle` and `kfs_dma_axi_write` at 10. The one run of
   `kfs_ingress` was stopped in detailed routing when the machine ran out of
   memory beside other jobs, and the other pieces have not been run. `kfs_stokes`, `kfs_pfb` and `kfs_sk`
   (85,000 to 115,000 cells at 10) need a split of their own logic before they
@@ -160,8 +160,8 @@ because the layout sign-off of `make pnr` covers only part of the design.
   `kfs_dma` around their submodules is in no piece.
 - No netlist of `kfs_top` exists, so no netlist test covers the whole block.
   `kfs_fft` and `kfs_separate` (about 490,000 and 248,000 cells at 10) have
-  no netlist test, and the netlist tests are zero-delay. Only `kfs_ctrl` has
-  passed its netlist test on the present RTL.
+  no netlist test, and the netlist tests are zero-delay. Only `kfs_ctrl` and
+  `kfs_ingress` have passed their netlist tests on the present RTL.
 - The DMA's slot rule is proved unbounded only for runs with at most seven
   records per ring and seven bursts outstanding, and above that by its
   assertion in simulation. The watched-word rule (every word of a published
