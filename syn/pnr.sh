@@ -13,7 +13,7 @@ module="$1"
 log2_points="${2:-10}"
 params=("${@:3}")
 suffix=$(printf '_%s' "${params[@]}" | tr -d '=')
-work="$root/build/pnr/${module}_${log2_points}${params:+$suffix}"
+work="${KFS_PNR_WORK:-$root/build/pnr/${module}_${log2_points}${params:+$suffix}}"
 time_limit="${KFS_PNR_TIMEOUT:-14400}"
 target="${KFS_PNR_TARGET:-finish}"
 
