@@ -225,6 +225,31 @@ cross stages m+1, m+2          1           2
 output register                1           1
 =============================  ==========  ==============================
 
+Module structure
+----------------
+
+``kfs_fft``, ``kfs_fft_rotator`` and ``kfs_fft_lane_rotator`` only connect
+their submodules. Their registers and logic sit in leaf modules, so that
+every part can be laid out on its own (see Layout, Pieces).
+
+==========================  ===================================================
+Module                      Contents
+==========================  ===================================================
+``kfs_fft_frame``           input register, frame position counter, schedule
+                            load, tag queue, output register, overflow pulses
+``kfs_fft_sdf_stage``       lane stage j for all eight lanes, with its
+                            butterflies and delay line (``kfs_fft_delay``)
+``kfs_fft_rotator``         rotator p: ``kfs_fft_rotator_frame``,
+                            ``kfs_fft_rotator_index``, one ``kfs_twiddle``
+                            and eight ``kfs_fft_cmul``
+``kfs_fft_lane_rotator``    ``kfs_fft_rotator_frame``, ``kfs_fft_lane_index``
+                            and seven ``kfs_twiddle`` and ``kfs_fft_cmul``
+``kfs_fft_rotator_index``   index register of rotator p
+``kfs_fft_lane_index``      index registers of lanes 1 to 7 and the three-cycle
+                            delay of lane 0
+``kfs_fft_cross``           cross-lane stages m to m+2
+==========================  ===================================================
+
 Memories
 --------
 
@@ -244,7 +269,8 @@ Verification
 The testbench drives stimulus from ``dv/unit/fft/fft_vectors.py``, logs every
 output beat, and compares each frame with the bit-exact model
 ``dv/unit/fft/fft_model.py`` (written from this note) and with NumPy. The
-checker ``kfs_fft_checker`` is bound to the unit and asserts whole frames at
+checker ``kfs_fft_checker`` is bound to ``kfs_fft_frame``, which sees the
+frame beats of both ports and holds the tag queue, and asserts whole frames at
 both ports, the tag queue depth and the restart rule.
 
 =====================================  ==========================================

@@ -18,8 +18,9 @@ ASAP7 macro shims. ``LOG2_POINTS`` is passed when the module has it, and the
 named parameters follow. Every other parameter keeps its default.
 
 A submodule piece is given the parameters that shape its logic. The FFT stage
-``STAGE`` sets the delay length and whether the stage applies -j, and the DMA
-ring's ``RING`` and ``BEAT_W`` set the FIFO and the input word. The
+``STAGE`` sets the delay length and whether the stage applies -j, the
+rotator index's ``PAIR`` sets its multiply, and the DMA ring's ``RING`` and
+``BEAT_W`` set the FIFO and the input word. The
 ``LATENCY`` parameters of the FFT stages only move the constant that a stage
 subtracts from the frame position, so we leave them at their defaults.
 
@@ -122,8 +123,20 @@ tap cells of placement.
      - 10 in ``kfs_fft``
    * - ``kfs_fft_rotator_frame``
      - 10
-     - 130
+     - 134
      - 4 in ``kfs_fft``
+   * - ``kfs_fft_rotator_index`` ``PAIR=0`` to ``2``
+     - 10
+     - 50, 26, 13
+     - one in each ``kfs_fft_rotator``
+   * - ``kfs_fft_lane_index``
+     - 10
+     - 341
+     - one in ``kfs_fft_lane_rotator``
+   * - ``kfs_fft_frame``
+     - 10
+     - 4,215
+     - one in ``kfs_fft``
    * - ``kfs_fft_cross``
      - 10
      - 19,925
@@ -138,13 +151,23 @@ The choices follow from these counts.
   out at 13.
 - ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
   fit whole.
-- The FFT is laid out by submodule. The delay-feedback lane stage comes in
-  seven pieces, one per ``STAGE``. From the counts of their parts, a rotator
-  has about 79,000 cells (eight multipliers and a twiddle generator) and the
-  lane rotator about 120,000 (seven of each), so their parts go alone: the
-  complex multiplier ``kfs_fft_cmul``, which every rotator lane repeats, and
-  the twiddle generator ``kfs_twiddle``. The cross-lane stage fits whole. The
-  parts add up to about 490,000 cells for the whole FFT at 10.
+- The FFT is laid out by submodule. ``kfs_fft``, ``kfs_fft_rotator`` and
+  ``kfs_fft_lane_rotator`` only connect their submodules, so every register
+  and gate of the unit sits in a leaf piece. The delay-feedback lane stage
+  comes in seven pieces, one per ``STAGE``. From the counts of their parts, a
+  rotator has about 79,000 cells (eight multipliers and a twiddle generator)
+  and the lane rotator about 120,000 (seven of each), so their parts go
+  alone: the complex multiplier ``kfs_fft_cmul``, which every rotator lane
+  repeats, the twiddle generator ``kfs_twiddle``, the frame logic
+  ``kfs_fft_rotator_frame`` and the twiddle index registers
+  (``kfs_fft_rotator_index`` and ``kfs_fft_lane_index``, which also holds the
+  lane 0 delay). ``kfs_fft_frame`` holds the input and output registers, the
+  frame position counter, the schedule load, the tag queue and the overflow
+  pulses. The cross-lane stage fits whole. The parts add up to about 495,000
+  cells for the whole FFT at 10.
+- The index pieces have 13 to 341 cells. They are laid out alone rather than
+  merged into ``kfs_fft_rotator_frame``, because that module serves both kinds
+  of rotator and would need a separate form for each.
 - ``kfs_dma`` is laid out as its two rings and the AXI write master. Ring 0
   keeps its FIFO banks in flops up to ``LOG2_POINTS`` = 12, so it is laid out
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
@@ -155,11 +178,8 @@ The choices follow from these counts.
   42,000 cells. These
   three go whole, and they need a machine with more memory than ours.
 
-What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
-``kfs_fft_lane_rotator`` around their submodules (input and output registers,
-the tag queue, twiddle indices, the frame position of each rotator and the
-lane 0 delay), and the top level of ``kfs_dma``. ``PNR_PIECES`` in the
-Makefile lists every piece.
+What the pieces leave out: the top level of ``kfs_dma``. The FFT pieces hold
+all of the FFT's logic. ``PNR_PIECES`` in the Makefile lists every piece.
 
 Running
 -------

@@ -331,6 +331,13 @@ and twiddle sets differ.
      - 37,117
      - 4,626.1
 
+The ``kfs_fft`` figures were taken before the logic that ``kfs_fft`` and
+its rotators held beside their submodules moved into ``kfs_fft_frame``, ``kfs_fft_rotator_index`` and
+``kfs_fft_lane_index``, and ``make synth`` was not run again since. The
+registers and gates are the same, but the module boundaries decide what the
+hierarchical mapping optimizes together, so the cells and area can shift
+slightly.
+
 Notes on the figures:
 
 - ``kfs_fft`` keeps its delay lines of fewer than 128 words (16 to 64 words

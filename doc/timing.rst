@@ -125,6 +125,10 @@ cycles of the wrappers and moves a few registers only. The constant row select
 of single-row tilings is gone, and the flop form of ``kfs_ram_sp`` carries its
 read flag in one more register. The ``kfs_ctrl`` row was measured before the
 table access tag, and the same script on the tagged RTL gives +108.7 ps.
+The ``kfs_fft`` row also predates the move of the logic that ``kfs_fft``
+and its rotators held beside their submodules into ``kfs_fft_frame``, ``kfs_fft_rotator_index`` and
+``kfs_fft_lane_index``. The move keeps every register and gate, and the
+script flattens the unit, but the unit was not timed again.
 
 ``kfs_dma`` missed the margin by 21 to 162 ps on the RTL before its last
 change, on a path from the written-word count of an ingest (``written_q``)

@@ -15,9 +15,12 @@ rtl/fft/kfs_fft_butterfly.sv
 rtl/fft/kfs_fft_cmul.sv
 rtl/fft/kfs_fft_cross.sv
 rtl/fft/kfs_fft_delay.sv
+rtl/fft/kfs_fft_frame.sv
+rtl/fft/kfs_fft_lane_index.sv
 rtl/fft/kfs_fft_lane_rotator.sv
 rtl/fft/kfs_fft_rotator.sv
 rtl/fft/kfs_fft_rotator_frame.sv
+rtl/fft/kfs_fft_rotator_index.sv
 rtl/fft/kfs_fft_sdf_stage.sv
 rtl/fft/kfs_twiddle.sv
 rtl/fft/kfs_twiddle_table.sv

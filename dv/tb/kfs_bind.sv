@@ -22,12 +22,6 @@
 `KFS_BIND_PLAIN(pfb)
 `endif
 
-`ifdef KFS_CHECKER_FFT_SIZED
-`KFS_BIND_SIZED(fft)
-`elsif KFS_CHECKER_FFT
-`KFS_BIND_PLAIN(fft)
-`endif
-
 `ifdef KFS_CHECKER_SEPARATE_SIZED
 `KFS_BIND_SIZED(separate)
 `elsif KFS_CHECKER_SEPARATE
@@ -50,6 +44,12 @@
 `KFS_BIND_SIZED(dma)
 `elsif KFS_CHECKER_DMA
 `KFS_BIND_PLAIN(dma)
+`endif
+
+// The FFT checker watches the tag queue of the frame submodule, whose
+// port names match those of the unit
+`ifdef KFS_CHECKER_FFT_SIZED
+bind kfs_fft_frame kfs_fft_checker #(.LOG2_POINTS(LOG2_POINTS)) u_fft_checker (.*);
 `endif
 
 // Checkers that watch pipeline registers under their own names

@@ -19,8 +19,6 @@ module kfs_fft
   localparam int unsigned POSITION_W = LOG2_POINTS - LOG2_LANES;  // m
   localparam int unsigned LANE_STAGES = POSITION_W;
   localparam int unsigned ROTATOR_CYCLES = 3;
-  localparam int unsigned TAG_DEPTH = 4;
-  localparam int unsigned TAG_POINTER_W = 2;
 
   // A rotator follows every odd lane stage that has stages after it.
   function automatic bit has_rotator(int unsigned stage);
@@ -42,73 +40,45 @@ module kfs_fft
   localparam int unsigned LANE_ROTATOR_LATENCY = stage_latency(LANE_STAGES);
   localparam int unsigned CROSS_LATENCY = LANE_ROTATOR_LATENCY + ROTATOR_CYCLES;
 
-  // INPUT REGISTER
-  // Every pipeline point derives its positions from this counter. It runs
-  // freely between frames and is forced to zero by every frame_start.
-  logic               [    POSITION_W-1:0] frame_position_q;
-  kfs_complex_lanes_t                      input_data_q;
-  logic                                    input_valid_q;
-  logic               [FFT_STAGES_MAX-1:0] shift_loaded_q;
-  logic               [CONFIG_COUNT_W-1:0] config_count_q;
-  logic                                    config_loaded_q;
-  logic                                    input_start;
-  logic                                    new_config;
-
+  // FRAME, TAGS AND REGISTERS
   logic               [    POSITION_W-1:0] frame_position_next;
-
-  assign input_start = pfb_fft_frame.valid & pfb_fft_frame.frame_start;
-  assign frame_position_next = input_start ? '0 : frame_position_q + 1'b1;
-  assign new_config = !config_loaded_q || (pfb_fft_frame.tag.config_count != config_count_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_position_q <= '0;
-      input_valid_q    <= 1'b0;
-      shift_loaded_q   <= '0;
-      config_count_q   <= '0;
-      config_loaded_q  <= 1'b0;
-    end else begin
-      frame_position_q <= frame_position_next;
-      input_valid_q    <= pfb_fft_frame.valid;
-      if (input_start && new_config) begin
-        shift_loaded_q  <= cfg.fft_shift;
-        config_count_q  <= pfb_fft_frame.tag.config_count;
-        config_loaded_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    input_data_q <= pfb_fft_data;
-  end
-
-  // TAG QUEUE
-  // A frame's tag is written on its first beat and its status on its last.
-  kfs_tag_t                        tag_queue       [TAG_DEPTH];
-  kfs_status_t                     status_queue    [TAG_DEPTH];
-  logic        [TAG_POINTER_W-1:0] write_pointer_q;
-  logic        [TAG_POINTER_W-1:0] read_pointer_q;
-
-  always_ff @(posedge clk) begin
-    if (input_start) begin
-      tag_queue[write_pointer_q] <= pfb_fft_frame.tag;
-    end
-    if (pfb_fft_frame.valid && pfb_fft_frame.frame_end) begin
-      status_queue[write_pointer_q] <= pfb_fft_frame.status;
-    end
-  end
-
-  // LANE STAGES
-  kfs_complex_lanes_t                      stage_data        [LANE_STAGES+1];
-  logic                                    stage_valid       [LANE_STAGES+1];
-  logic               [FFT_STAGES_MAX-1:0] stage_shift       [LANE_STAGES+1];
-  logic                                    stage_overflow    [LANE_STAGES+1];
+  kfs_complex_lanes_t                      stage_data          [LANE_STAGES+1];
+  logic                                    stage_valid         [LANE_STAGES+1];
+  logic               [FFT_STAGES_MAX-1:0] stage_shift         [LANE_STAGES+1];
+  logic                                    stage_overflow      [LANE_STAGES+1];
   logic               [   LANE_STAGES-1:0] stage_saturated;
   logic               [   LANE_STAGES-1:0] rotator_saturated;
+  kfs_complex_lanes_t                      cross_data;
+  logic                                    cross_valid;
+  logic                                    cross_last;
+  logic                                    cross_overflow;
+  logic               [               2:0] cross_saturated;
 
-  assign stage_data[0]     = input_data_q;
-  assign stage_valid[0]    = input_valid_q;
-  assign stage_shift[0]    = shift_loaded_q;
+  kfs_fft_frame #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) u_frame (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_fft_shift      (cfg.fft_shift),
+      .pfb_fft_frame      (pfb_fft_frame),
+      .pfb_fft_data       (pfb_fft_data),
+      .frame_position_next(frame_position_next),
+      .lane_data          (stage_data[0]),
+      .lane_valid         (stage_valid[0]),
+      .lane_shift         (stage_shift[0]),
+      .cross_data         (cross_data),
+      .cross_valid        (cross_valid),
+      .cross_last         (cross_last),
+      .cross_overflow     (cross_overflow),
+      .stage_saturated    (stage_saturated),
+      .rotator_saturated  (rotator_saturated),
+      .cross_saturated    (cross_saturated),
+      .fft_separate_frame (fft_separate_frame),
+      .fft_separate_data  (fft_separate_data),
+      .fft_ctrl_overflow  (fft_ctrl_overflow)
+  );
+
+  // LANE STAGES
   assign stage_overflow[0] = 1'b0;
 
   for (genvar stage = 0; stage < LANE_STAGES; stage++) begin : g_stage
@@ -191,12 +161,6 @@ module kfs_fft
   );
 
   // CROSS-LANE STAGES
-  kfs_complex_lanes_t       cross_data;
-  logic                     cross_valid;
-  logic                     cross_last;
-  logic                     cross_overflow;
-  logic               [2:0] cross_saturated;
-
   kfs_fft_cross #(
       .LOG2_POINTS(LOG2_POINTS),
       .LATENCY    (CROSS_LATENCY)
@@ -214,74 +178,5 @@ module kfs_fft
       .frame_overflow     (cross_overflow),
       .saturated          (cross_saturated)
   );
-
-  // OUTPUT REGISTER
-  logic        cross_first_q;
-  logic        output_start;
-  logic        output_end;
-  logic        output_valid_q;
-  logic        output_start_q;
-  logic        output_end_q;
-  kfs_tag_t    output_tag_q;
-  kfs_status_t output_status_q;
-
-  assign output_start = cross_valid & cross_first_q;
-  assign output_end   = cross_valid & cross_last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cross_first_q   <= 1'b0;
-      output_valid_q  <= 1'b0;
-      output_start_q  <= 1'b0;
-      output_end_q    <= 1'b0;
-      write_pointer_q <= '0;
-      read_pointer_q  <= '0;
-    end else begin
-      cross_first_q  <= cross_last;
-      output_valid_q <= cross_valid;
-      output_start_q <= output_start;
-      output_end_q   <= output_end;
-      if (pfb_fft_frame.valid && pfb_fft_frame.frame_end) begin
-        write_pointer_q <= write_pointer_q + 1'b1;
-      end
-      if (output_end) begin
-        read_pointer_q <= read_pointer_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fft_separate_data <= cross_data;
-    if (output_start) begin
-      output_tag_q <= tag_queue[read_pointer_q];
-    end
-    if (output_end) begin
-      output_status_q <= status_queue[read_pointer_q];
-      output_status_q.fft_overflow <= status_queue[read_pointer_q].fft_overflow | cross_overflow;
-    end
-  end
-
-  assign fft_separate_frame.valid       = output_valid_q;
-  assign fft_separate_frame.frame_start = output_start_q;
-  assign fft_separate_frame.frame_end   = output_end_q;
-  assign fft_separate_frame.tag         = output_tag_q;
-  assign fft_separate_frame.status      = output_status_q;
-
-  // OVERFLOW PULSES
-  logic [FFT_STAGES_MAX-1:0] overflow_next;
-
-  always_comb begin
-    overflow_next = '0;
-    overflow_next[LANE_STAGES-1:0] = stage_saturated | rotator_saturated;
-    overflow_next[LANE_STAGES+:3] = cross_saturated;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fft_ctrl_overflow <= '0;
-    end else begin
-      fft_ctrl_overflow <= overflow_next;
-    end
-  end
 
 endmodule

@@ -20,11 +20,8 @@ module kfs_fft_lane_rotator
     output logic                                    saturated
 );
 
-  localparam int unsigned MULTIPLY_CYCLES = 3;
-
-  // FRAME AND OUTPUT BIN
+  // FRAME AND TWIDDLE POSITION
   logic [POSITION_W-1:0] request_position;
-  logic [POSITION_W-1:0] bin;
   logic [     LANES-1:0] lane_saturated;
 
   kfs_fft_rotator_frame #(
@@ -37,7 +34,7 @@ module kfs_fft_lane_rotator
       .upstream_valid      (upstream_valid),
       .upstream_shift      (upstream_shift),
       .upstream_overflow   (upstream_overflow),
-      .multiplier_saturated(|lane_saturated),
+      .multiplier_saturated(lane_saturated),
       .request_position    (request_position),
       .frame_valid         (frame_valid),
       .frame_shift         (frame_shift),
@@ -45,40 +42,31 @@ module kfs_fft_lane_rotator
       .saturated           (saturated)
   );
 
-  always_comb begin
-    for (int i = 0; i < POSITION_W; i++) begin
-      bin[i] = request_position[POSITION_W-1-i];
-    end
-  end
+  // INDICES AND LANE 0
+  logic [LANES-1:1][LOG2_POINTS-1:0] twiddle_index;
 
-  // LANE 0
-  kfs_complex_t lane0_q[MULTIPLY_CYCLES];
+  kfs_fft_lane_index #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) u_index (
+      .clk             (clk),
+      .request_position(request_position),
+      .lane0_in        (data_in[0]),
+      .lane0_out       (data_out[0]),
+      .twiddle_index   (twiddle_index)
+  );
 
-  always_ff @(posedge clk) begin
-    lane0_q[0] <= data_in[0];
-    for (int i = 1; i < MULTIPLY_CYCLES; i++) begin
-      lane0_q[i] <= lane0_q[i-1];
-    end
-  end
-
-  assign data_out[0]       = lane0_q[MULTIPLY_CYCLES-1];
   assign lane_saturated[0] = 1'b0;
 
   // LANES 1 TO 7
   for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
-    logic        [LOG2_POINTS-1:0] index_q;
-    logic signed [  TWIDDLE_W-1:0] twiddle_re;
-    logic signed [  TWIDDLE_W-1:0] twiddle_im;
-
-    always_ff @(posedge clk) begin
-      index_q <= LOG2_POINTS'(LOG2_POINTS'(bin) * LOG2_POINTS'(lane));
-    end
+    logic signed [TWIDDLE_W-1:0] twiddle_re;
+    logic signed [TWIDDLE_W-1:0] twiddle_im;
 
     kfs_twiddle #(
         .LOG2_POINTS(LOG2_POINTS)
     ) u_twiddle (
         .clk       (clk),
-        .index     (index_q),
+        .index     (twiddle_index[lane]),
         .twiddle_re(twiddle_re),
         .twiddle_im(twiddle_im)
     );

@@ -21,9 +21,6 @@ module kfs_fft_rotator
     output logic                                    saturated
 );
 
-  localparam int unsigned REMAINDER_W = POSITION_W - 2 - 2 * PAIR;
-  localparam int unsigned LOW_BIT = POSITION_W - 2 - 2 * PAIR;
-
   // FRAME AND TWIDDLE POSITION
   logic [POSITION_W-1:0] request_position;
   logic [     LANES-1:0] lane_saturated;
@@ -38,7 +35,7 @@ module kfs_fft_rotator
       .upstream_valid      (upstream_valid),
       .upstream_shift      (upstream_shift),
       .upstream_overflow   (upstream_overflow),
-      .multiplier_saturated(|lane_saturated),
+      .multiplier_saturated(lane_saturated),
       .request_position    (request_position),
       .frame_valid         (frame_valid),
       .frame_shift         (frame_shift),
@@ -46,27 +43,25 @@ module kfs_fft_rotator
       .saturated           (saturated)
   );
 
-  // TWIDDLE INDEX
-  logic        [            1:0] multiple;
-  logic        [REMAINDER_W-1:0] remainder;
-  logic        [ POSITION_W-1:0] exponent;
-  logic        [LOG2_POINTS-1:0] index_q;
+  // TWIDDLE
+  logic        [LOG2_POINTS-1:0] twiddle_index;
   logic signed [  TWIDDLE_W-1:0] twiddle_re;
   logic signed [  TWIDDLE_W-1:0] twiddle_im;
 
-  assign multiple  = {request_position[LOW_BIT], request_position[LOW_BIT+1]};
-  assign remainder = request_position[REMAINDER_W-1:0];
-  assign exponent  = POSITION_W'((POSITION_W'(remainder) * POSITION_W'(multiple)) << (2 * PAIR));
-
-  always_ff @(posedge clk) begin
-    index_q <= {exponent, 3'b000};
-  end
+  kfs_fft_rotator_index #(
+      .LOG2_POINTS(LOG2_POINTS),
+      .PAIR       (PAIR)
+  ) u_index (
+      .clk             (clk),
+      .request_position(request_position),
+      .twiddle_index   (twiddle_index)
+  );
 
   kfs_twiddle #(
       .LOG2_POINTS(LOG2_POINTS)
   ) u_twiddle (
       .clk       (clk),
-      .index     (index_q),
+      .index     (twiddle_index),
       .twiddle_re(twiddle_re),
       .twiddle_im(twiddle_im)
   );

@@ -12,7 +12,7 @@ module kfs_fft_rotator_frame
     input  logic                      upstream_valid,
     input  logic [FFT_STAGES_MAX-1:0] upstream_shift,
     input  logic                      upstream_overflow,
-    input  logic                      multiplier_saturated,  // any lane, with data_out
+    input  logic [         LANES-1:0] multiplier_saturated,  // per lane, with data_out
     output logic [    POSITION_W-1:0] request_position,      // point whose twiddle is asked for
     output logic                      frame_valid,
     output logic [FFT_STAGES_MAX-1:0] frame_shift,
@@ -48,7 +48,7 @@ module kfs_fft_rotator_frame
     end
   end
   assign frame_last = position_out == POSITION_W'(FRAME_CYCLES - 1);
-  assign saturated  = frame_valid & multiplier_saturated;
+  assign saturated  = frame_valid & (|multiplier_saturated);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

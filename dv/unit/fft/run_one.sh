@@ -11,9 +11,10 @@ verilator --binary --timing --assert -Wall -Wno-fatal -j 2 --x-initial unique ${
   "${KFS_PKG:-$root/rtl/common/kfs_pkg.sv}" "$root/rtl/common/kfs_ram_sp.sv" "$root/rtl/common/kfs_ram_read_mux.sv" \
   "$root"/rtl/fft/kfs_twiddle_table.sv "$root"/rtl/fft/kfs_twiddle.sv \
   "$root"/rtl/fft/kfs_fft_butterfly.sv "$root"/rtl/fft/kfs_fft_cmul.sv "$root"/rtl/fft/kfs_fft_delay.sv \
-  "$root"/rtl/fft/kfs_fft_sdf_stage.sv "$root"/rtl/fft/kfs_fft_rotator_frame.sv "$root"/rtl/fft/kfs_fft_rotator.sv \
-  "$root"/rtl/fft/kfs_fft_lane_rotator.sv "$root"/rtl/fft/kfs_fft_cross.sv \
-  "$root"/rtl/fft/kfs_fft.sv "$root"/rtl/fft/kfs_fft_checker.sv \
+  "$root"/rtl/fft/kfs_fft_sdf_stage.sv "$root"/rtl/fft/kfs_fft_rotator_frame.sv \
+  "$root"/rtl/fft/kfs_fft_rotator_index.sv "$root"/rtl/fft/kfs_fft_rotator.sv \
+  "$root"/rtl/fft/kfs_fft_lane_index.sv "$root"/rtl/fft/kfs_fft_lane_rotator.sv "$root"/rtl/fft/kfs_fft_cross.sv \
+  "$root"/rtl/fft/kfs_fft_frame.sv "$root"/rtl/fft/kfs_fft.sv "$root"/rtl/fft/kfs_fft_checker.sv \
   "$root/dv/unit/fft/tb_fft.sv" > "$out/build.log" 2>&1 \
   || { tail -30 "$out/build.log"; echo "FAIL fft build LOG2_POINTS=$log2_points"; exit 1; }
 status=0

@@ -27,7 +27,8 @@ module tb_fft;
       .fft_ctrl_overflow (fft_ctrl_overflow)
   );
 
-  bind kfs_fft kfs_fft_checker #(
+  // The tag queue pointers live in the frame submodule
+  bind kfs_fft_frame kfs_fft_checker #(
       .LOG2_POINTS(LOG2_POINTS)
   ) u_checker (
       .clk               (clk),
