@@ -27,7 +27,8 @@ Port                          Direction  Meaning
 ``dma_ctrl_irq[r]``           out        one-cycle interrupt request of ring r
 ``dma_ctrl_published_event``  out        one-cycle pulse per published record, per ring
 ``dma_ctrl_dropped_event``    out        one-cycle pulse per dropped record, per ring
-``dma_ctrl_axi_error_event``  out        one-cycle pulse per error response
+``dma_ctrl_axi_error_event``  out        one-cycle pulse per error response or protocol error
+``dma_ctrl_axi_halted``       out        high from the cycle after a protocol error until reset
 ``m_axi_aw*``, ``m_axi_w*``   out/in     AXI4 write address and data channels
 ``m_axi_b*``                  in/out     AXI4 write response channel
 ============================  =========  =====================================================
@@ -224,8 +225,8 @@ their write data. Without this limit a ring with a full FIFO would take every
 outstanding slot within a few cycles, and the other ring would wait a whole
 response latency for its next burst. Write data for a burst are sent only after
 its AW handshake, in AW order, with ``m_axi_wlast`` on beat ``awlen``.
-``m_axi_bid`` is not checked, because one ID is used and responses return in
-order.
+Responses return in AW order because one ID is used, and every response is
+checked against the burst it answers (see Write responses).
 
 Publication
 -----------
@@ -240,37 +241,140 @@ An aborted record keeps its slot until the publish pointer passes it, and the
 pointer passes one aborted slot per cycle without a publication. Aborted
 records without any burst can therefore still be ahead of a record whose last
 response arrives. A publication takes the oldest issued slot that is not
-aborted and frees the aborted slots before it in the same cycle. Responses are OKAY (0) or EXOKAY (1) for success, and SLVERR
-(2) or DECERR (3) for an error.
+aborted and frees the aborted slots before it in the same cycle.
+
+Write responses
+---------------
+
+Every accepted burst (AW handshake done) waits for exactly one response. A B
+handshake in cycle t is matched to the oldest accepted burst that has no
+response yet, and a burst whose AW handshake is in cycle t itself counts as
+accepted. The response is legal when all of these hold:
+
+* such a burst exists,
+* that burst's AW handshake and its WLAST handshake both came in cycles
+  before t, because AXI4 lets a slave raise BVALID only after both,
+* ``m_axi_bid`` is 0, the only AWID used,
+* ``m_axi_bresp`` is OKAY (0), SLVERR (2) or DECERR (3).
+
+A legal OKAY answers its burst, and on a record's last header burst it
+publishes the record. A legal SLVERR or DECERR answers its burst and is an
+error response (see AXI error). Every other response is a protocol error of
+the slave (see Protocol error and halt). EXOKAY is one of them, because it
+answers only an exclusive access and AWLOCK is 0.
 
 AXI error
 ---------
 
-On an error response, for either ring, the DMA:
+With an error response in cycle t, for either ring, the DMA:
 
-1. pulses ``dma_ctrl_axi_error_event`` for every error response,
-2. issues no new AW, sends the write data of bursts whose AW was accepted,
-   and waits until every outstanding response has returned,
-3. aborts the open record of each stream and drops every record that starts
-   during recovery,
+1. pulses ``dma_ctrl_axi_error_event`` in cycle t+1, once for every error
+   response, also for one that comes during recovery,
+2. takes no burst from the rings from cycle t+1, holds a presented AW until
+   its handshake, sends the write data of every accepted burst (the presented
+   one included, once accepted), and waits until each of them has its
+   response,
+3. aborts the record open at each stream's input in cycle t+1 and refuses
+   every record that starts during recovery,
 4. discards every admitted, unpublished record of both rings, one per cycle,
-   each counted as dropped,
 5. empties both FIFOs and header slots, moves R back to head and recomputes F,
 6. resumes with the next record start.
 
-Records published before the error stay published. From the error response on,
-no record is published until recovery ends, even if the responses to its own
-bursts are OKAY, so every record that was unpublished at the error is
-discarded. The host sees the error through the event, which control counts and
-turns into an interrupt.
+A burst taken from a ring in cycle t is presented from cycle t+1 and is
+carried like any presented AW. AXI4 requires a presented AW to stay until its
+handshake, so recovery never withdraws one and does not end while AWVALID is
+high.
 
-A write response in a cycle in which no accepted burst waits for a response is
-a protocol error of the slave. The DMA handles it as an error response,
-whatever its BRESP, with the steps above. It answers no burst, so it neither
-publishes nor lowers the outstanding count, which therefore never goes below
-zero. An AW handshake in the same cycle does not count as outstanding for it,
-because a slave may answer a burst only after its last W beat, and the DMA
-sends W beats only after the AW handshake.
+The steps have these cycles. Let d be the first cycle after t in which
+AWVALID is low and every burst whose AW handshake came before d has had its
+WLAST handshake and its response before d. The FIFOs and header slots are
+emptied in cycle d+1. From cycle d+2 each ring passes the record slots it
+holds in order, one per cycle, so with m the larger number of slots held by
+a ring, the discards end in cycle d+1+m. The slots held are every record
+admitted and not yet published or passed over, aborted ones included. Both
+rings then reload R and F, and a record whose start beat reaches the input in
+cycle d+8+m or later is admitted again under the usual rules.
+
+Records published before cycle t stay published. From cycle t on, no record
+is published until recovery ends, even if the responses to its own bursts
+are OKAY, so every record that was unpublished at the error is discarded.
+Each lost record is counted as dropped exactly once:
+
+* the record open in cycle t+1, in the cycle it is aborted (t+1),
+* a record refused during recovery, in the cycle after its start beat,
+* an admitted record that had ended before the error, in the cycle its slot
+  is discarded. A slot already aborted (by the source, a FIFO overflow, a
+  length mismatch or step 3) was counted then and is passed over without a
+  count.
+
+A record is open in cycle t+1 when its start beat reached the input before
+cycle t and its end beat did not, so a record whose end beat comes in cycle t
+is aborted and one whose end beat came in cycle t-1 is discarded later.
+
+The host sees the error through the event, which control counts and turns
+into an interrupt.
+
+Protocol error and halt
+-----------------------
+
+After a protocol error the response stream can no longer be trusted. The DMA
+cannot tell an early response from a stray one whose real twin is still to
+come, so any later match could credit a response to the wrong burst and
+publish a record before its last words are written. The DMA therefore halts
+until reset. With the protocol error's B handshake in cycle t:
+
+* ``dma_ctrl_axi_error_event`` pulses once, in cycle t+1, and
+  ``dma_ctrl_axi_halted`` is high from cycle t+1 until reset,
+* the response answers no burst, and from cycle t on no response lowers the
+  count of bursts waiting, so the count is exact up to the halt and never
+  goes below zero,
+* from cycle t+1 no burst is taken from the rings, a presented AW is held
+  until its handshake, and the write data of every accepted burst is sent in
+  order, so the W channel ends on a WLAST,
+* BREADY stays high, and every later response is taken and ignored. It
+  answers no burst, publishes nothing and gives no event,
+* no record is published from cycle t on, and head never moves again,
+* every record of either ring that was not published before cycle t is
+  dropped, and so is every record that starts later,
+* ring disable and enable do not end the halt. Only reset does.
+
+The drops follow the steps of the AXI error recovery, and each record is
+counted once, at the same step and cycle as there:
+
+1. the record open at each stream's input in cycle t+1 is aborted in that
+   cycle,
+2. every record whose start beat reaches the input in cycle t or later is
+   refused in the cycle after its start beat,
+3. let d be the first cycle after t in which AWVALID is low and every burst
+   whose AW handshake came before d has had its WLAST handshake before d.
+   Responses are not waited for. The FIFOs and header slots are emptied in
+   cycle d+1, and from cycle d+2 each ring passes its held slots in order,
+   one per cycle, and counts every slot that is not already aborted,
+4. both rings then reload R and F and go on refusing every record.
+
+If the slave never takes a presented AW, d never comes and the records of
+step 3 stay held, neither published nor counted.
+
+A protocol error during the recovery from an error response halts the DMA
+the same way. If it comes before that recovery's FIFOs are emptied, d is the
+first cycle that meets the condition of the recovery, or the first cycle
+after the protocol error that meets the condition of step 3, whichever comes
+first. If it comes later, the recovery's discards are those of step 3, and
+recovery never resumes. Only the protocol error gives an
+event of its own. Error responses before it each gave theirs, and none after
+it does.
+
+Records published before cycle t keep their interrupt requests, so a count
+or timeout reached after the halt still pulses ``dma_ctrl_irq[r]``.
+
+One case stays undetected. A slave that answers one burst twice, while a
+later burst has already had its WLAST handshake in an earlier cycle, gives a
+duplicate that is taken as the later burst's legal response, because
+responses on one AXI ID carry no name. Every following response is then
+matched one burst early until one is illegal (at the latest one that finds no
+burst waiting), and a record published in that window may be published
+before its last words are written. No AXI4 master with one ID can tell these
+cases apart.
 
 Interrupt coalescing
 --------------------
@@ -304,14 +408,21 @@ Events
 ``dma_ctrl_published_event[r]`` pulses once per published record, one cycle
 after head moves. Dropped records are queued in a small counter and leave as
 one pulse per cycle on ``dma_ctrl_dropped_event[r]``, because an error can
-discard several records at once. Every record that begins on a stream is either
-published or dropped, exactly once.
+discard several records at once. A drop counted in cycle c enters the queue
+at the end of c, and the queue gives a pulse in every cycle from c+2 while it
+holds drops, so a drop counted with the queue empty pulses in c+2. A refused
+or aborted record is counted in the cycle after the beat that decides it,
+because the input is registered once. Every record that begins on a stream is
+either published or dropped, exactly once, except the held records of a halt
+whose AW is never taken (see Protocol error and halt).
 
 Reset
 -----
 
 Reset abandons every record that is not yet published, and clears the FIFOs,
-the outstanding count, the drop counters and head. While the internal reset is
+the outstanding count, the drop counters, head and a halt. The AXI port
+shares this reset with the interconnect, so the slave restarts with no burst
+of the DMA outstanding. While the internal reset is
 asserted ``m_axi_awvalid`` and ``m_axi_wvalid`` are low, because they come
 straight from reset flops. After reset both rings are inactive until the host
 enables them.
@@ -385,4 +496,7 @@ Pointer arithmetic is 28 bits wide in words, and the 64-bit AW address is
 formed over two register stages, low half first. RAM outputs are registered
 before the bank select. The free-space register is the only loop that admits a
 record in one cycle. The decision is one 28-bit compare, and the update adds
-the pending credit in the same three-operand sum.
+the pending credit in the same three-operand sum. The response check reads
+two registered flags (a burst waits for a response, and the oldest such burst
+has had its WLAST handshake) and compares BID and BRESP, so no pointer or
+count is compared in the response cycle.

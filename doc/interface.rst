@@ -68,6 +68,9 @@ The AXI4 master writes only. It uses one AWID (0), INCR bursts of up to 16
 beats of 16 bytes that never cross 4 KB, WSTRB all ones, and at most 32 bursts
 outstanding. The rules for rings, bursts, responses and errors are in
 the Output DMA note. AWVALID and WVALID are low while the internal reset is asserted.
+The AXI port shares the block's reset with the interconnect, so a reset
+leaves no burst of the block outstanding at the slave. A write response that
+breaks AXI4 halts the DMA until reset (STATUS.AXI_HALTED).
 
 APB
 ~~~
@@ -194,6 +197,8 @@ Bit   Name                Meaning
 7     COMMIT_TAKEN        spectrum A has begun, its parameters are on the way
 8     LATE_ARM            the last ARM was refused as late; cleared by an accepted ARM
 9     PPS_LOCKED          the PPS checker accepts edges
+10    AXI_HALTED          the DMA halted on a write response that breaks AXI4; set from the
+                          cycle after that response's handshake, cleared only by reset
 ====  ==================  =====================================================================
 
 STATUS is 0 after reset.
@@ -336,7 +341,7 @@ Address  Name                      Counts
 0x0408   STAT_PUBLISHED1           records published on ring 1
 0x040C   STAT_DROPPED0             records of ring 0 dropped, for any reason
 0x0410   STAT_DROPPED1             records of ring 1 dropped, for any reason
-0x0414   STAT_AXI_ERRORS           write responses with BRESP 2 or 3, or with no burst outstanding
+0x0414   STAT_AXI_ERRORS           error responses and the protocol error that halts the DMA
 0x0418   STAT_ZERO_FILLED          zero-filled pin beats of a run
 0x041C   STAT_OVERRANGE            overrange samples, 0 to 16 per beat
 0x0420   STAT_PATTERN_ERRORS       pin beats that fail the alignment-pattern check
@@ -357,14 +362,18 @@ beat of the run:
   past it. STAT_DROPPEDr adds 1 per record that began on the stream of ring r
   and is not published. This includes a refusal at admission (for example an
   inactive or full ring), an abort (FIFO overflow, length mismatch, a stop or
-  commit at the source) and the discard after an AXI error. Once the chain is
-  idle and every response has returned, the two counters of a ring add up to
-  the records begun on it. A drop can be counted a few cycles after its cause,
-  because the DMA queues drops and reports one per cycle (Output DMA note,
-  Events).
-* STAT_AXI_ERRORS adds 1 per error response, also during recovery. A write
-  response with no burst outstanding counts as an error response (Output DMA
-  note, AXI error).
+  commit at the source), the discard after an AXI error and every record
+  lost to a halt. Once the chain is idle and every response has returned,
+  the two counters of a ring add up to the records begun on it. After a
+  halt they do so once the W channel has sent the data of every accepted
+  burst (Output DMA note, Protocol error and halt). A drop can be counted a
+  few cycles after its cause, because the DMA queues drops and reports one
+  per cycle (Output DMA note, Events).
+* STAT_AXI_ERRORS adds 1 per ``dma_ctrl_axi_error_event`` pulse, which comes
+  in the cycle after the B handshake. That is one per legal SLVERR or DECERR
+  response, also during recovery, and one for the protocol error that halts
+  the DMA. After the halt no response adds anything (Output DMA note, Write
+  responses).
 * STAT_ZERO_FILLED adds 1 per pin beat u of a run with ``adc_x_valid`` or
   ``adc_y_valid`` low while the test source is off, in cycle u+8. A beat with
   both lanes low counts once.
@@ -756,9 +765,18 @@ that would start a waiting run
 Table access that no unit answers          PSLVERR in cycle a+65, index unchanged
 Table answer after its access timed out,   ignored, because its tag is not the current one; the
 during a later access                      access waits for its own answer or fails in a+65
-Write response with no burst outstanding   protocol error of the slave, recovered as an error
-                                           response (Output DMA note), counted in
-                                           STAT_AXI_ERRORS and raising IRQ_STATUS.AXI_ERROR
+Write response that breaks AXI4: no burst  protocol error of the slave; the DMA halts until
+waiting, before its burst's AW or WLAST    reset (Output DMA note, Protocol error and halt):
+handshake, BID not 0, or BRESP EXOKAY      one count in STAT_AXI_ERRORS and IRQ_STATUS.AXI_ERROR,
+                                           STATUS.AXI_HALTED from the next cycle, nothing
+                                           published again, every unpublished and later record
+                                           dropped and counted once
+Write response after a halt                taken (BREADY high) and ignored, no count
+Protocol error during AXI error recovery   halts as above; records the recovery discards are
+                                           counted once, and recovery never resumes
+AW presented when an error response or a   held until its handshake and its data sent;
+protocol error comes                       recovery waits for it
+Ring disable and enable while halted       no effect on the halt; every record is dropped
 RINGr_IRQ_COUNT or RINGr_IRQ_TIMEOUT       applied from cycle a+2 to the records already
 written while records wait for their       counted; a limit already reached pulses
 interrupt                                  ``dma_ctrl_irq[r]`` in cycle a+3 (see Rings)
