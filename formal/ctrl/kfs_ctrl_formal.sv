@@ -94,6 +94,7 @@ module kfs_ctrl_formal
       .dma_ctrl_published_event        ('0),
       .dma_ctrl_dropped_event          ('0),
       .dma_ctrl_axi_error_event        (1'b0),
+      .dma_ctrl_axi_halted             (1'b0),
       .chain_busy                      (chain_busy)
   );
 

@@ -56,6 +56,7 @@ module kfs_ctrl
     input logic           [         RINGS-1:0]       dma_ctrl_published_event,
     input logic           [         RINGS-1:0]       dma_ctrl_dropped_event,
     input logic                                      dma_ctrl_axi_error_event,
+    input logic                                      dma_ctrl_axi_halted,
     input logic                                      chain_busy
 );
 
@@ -382,7 +383,8 @@ module kfs_ctrl
   logic [31:0] read_data;
 
   assign status_word = {
-    22'd0,
+    21'd0,
+    dma_ctrl_axi_halted,
     pps_locked,
     late_arm,
     commit_taken,

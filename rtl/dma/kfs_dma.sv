@@ -23,6 +23,7 @@ module kfs_dma
     output logic [RINGS-1:0]       dma_ctrl_published_event,
     output logic [RINGS-1:0]       dma_ctrl_dropped_event,
     output logic                   dma_ctrl_axi_error_event,
+    output logic                   dma_ctrl_axi_halted,
 
     // AXI4 WRITE CHANNELS
     output logic                    m_axi_awvalid,
@@ -204,6 +205,7 @@ module kfs_dma
       .flush            (flush),
       .recovered        (recovered),
       .axi_error_event  (dma_ctrl_axi_error_event),
+      .halted           (dma_ctrl_axi_halted),
       .outstanding      (outstanding),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),

@@ -26,6 +26,7 @@ module kfs_dma_axi_write
     output logic             flush,
     input  logic [RINGS-1:0] recovered,
     output logic             axi_error_event,
+    output logic             halted,           // a response broke AXI4, until reset
     output logic [      5:0] outstanding,
 
     // AXI4 WRITE CHANNELS
@@ -60,6 +61,7 @@ module kfs_dma_axi_write
   localparam int unsigned OUT_COUNT_W = OUT_PTR_W + 1;
   localparam int unsigned INFLIGHT = RAM_READ_LATENCY;
   localparam int unsigned WRITE_AHEAD = 3;  // bursts accepted ahead of their write data
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
 
   typedef struct packed {
     logic       ring;
@@ -96,7 +98,8 @@ module kfs_dma_axi_write
   logic                          priority_q;
   logic         [           5:0] outstanding_q;
   logic                          b_fire;
-  logic                          b_stray;  // response with no burst outstanding
+  logic                          b_answer;  // legal response to the oldest waiting burst
+  logic                          halted_q;
 
   assign aw_fire = aw_valid_q && m_axi_awready;
   assign b_fire  = m_axi_bvalid && m_axi_bready;
@@ -135,7 +138,7 @@ module kfs_dma_axi_write
       end else if (aw_fire) begin
         aw_valid_q <= 1'b0;
       end
-      outstanding_q <= outstanding_q + 6'(aw_load) - 6'(b_fire && !b_stray);
+      outstanding_q <= outstanding_q + 6'(aw_load) - 6'(b_answer);
     end
   end
 
@@ -196,7 +199,7 @@ module kfs_dma_axi_write
       response_rd_ptr_q <= '0;
       response_empty_q  <= 1'b1;
     end else begin
-      response_empty_q <= response_wr_ptr_q + 6'(aw_fire) == response_rd_ptr_q + 6'(b_fire && !b_stray);
+      response_empty_q <= response_wr_ptr_q + 6'(aw_fire) == response_rd_ptr_q + 6'(b_answer);
       if (aw_fire) begin
         write_wr_ptr_q    <= write_wr_ptr_q + 6'd1;
         response_wr_ptr_q <= response_wr_ptr_q + 6'd1;
@@ -204,7 +207,7 @@ module kfs_dma_axi_write
       if (write_pop) begin
         write_rd_ptr_q <= write_rd_ptr_q + 6'd1;
       end
-      if (b_fire && !b_stray) begin
+      if (b_answer) begin
         response_rd_ptr_q <= response_rd_ptr_q + 6'd1;
       end
     end
@@ -304,14 +307,46 @@ module kfs_dma_axi_write
   assign write_idle = !burst_active_q && write_wr_ptr_q == write_rd_ptr_q
                     && inflight_valid_q == '0 && out_count_q == 0;
 
-  // RESPONSES
+  // RESPONSE CHECK
+  // Bursts waiting for a response whose WLAST has been taken. W follows AW
+  // order, so they are the oldest waiting bursts, and the flag says that the
+  // oldest one may be answered. Both are registers, so the response cycle
+  // compares no pointer.
+  logic [5:0] completed_q;
+  logic [5:0] completed_next;
+  logic       completed_any_q;
+  logic       w_last_fire;
+  logic       b_legal;
+  logic       b_protocol_error;
+
+  assign w_last_fire    = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+  assign completed_next = completed_q + 6'(w_last_fire) - 6'(b_answer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completed_q     <= '0;
+      completed_any_q <= 1'b0;
+    end else begin
+      completed_q     <= completed_next;
+      completed_any_q <= completed_next != 0;
+    end
+  end
+
+  assign b_legal = !response_empty_q && completed_any_q && m_axi_bid == '0
+                 && m_axi_bresp != RESP_EXOKAY;
+  assign b_answer = b_fire && b_legal && !halted_q;
+  assign b_protocol_error = b_fire && !b_legal && !halted_q;
+
+  // RESPONSES AND RECOVERY
+  // After a protocol error the responses are taken and ignored for good. The
+  // recovery then waits only for the address and data channels, and never
+  // resumes.
   logic bready_q;
   logic b_error;
+  logic drained;
 
-  // A response with no accepted burst waiting for it is a slave protocol
-  // error, recovered like an error response and never counted against a burst.
-  assign b_stray      = b_fire && response_empty_q;
-  assign b_error      = b_fire && (m_axi_bresp[1] || b_stray);
+  assign b_error      = (b_answer && m_axi_bresp[1]) || b_protocol_error;
+  assign drained      = !aw_valid_q && write_idle && (outstanding_q == 0 || halted_q);
   assign m_axi_bready = bready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,18 +354,18 @@ module kfs_dma_axi_write
       bready_q        <= 1'b0;
       error_q         <= ERR_NONE;
       axi_error_event <= 1'b0;
+      halted_q        <= 1'b0;
     end else begin
       bready_q        <= 1'b1;
       axi_error_event <= b_error;
+      if (b_protocol_error) begin
+        halted_q <= 1'b1;
+      end
       case (error_q)
         ERR_NONE:  if (b_error) error_q <= ERR_DRAIN;
-        ERR_DRAIN: begin
-          if (outstanding_q == 0 && !aw_valid_q && write_idle) begin
-            error_q <= ERR_FLUSH;
-          end
-        end
+        ERR_DRAIN: if (drained) error_q <= ERR_FLUSH;
         ERR_FLUSH: error_q <= ERR_WAIT;
-        ERR_WAIT:  if (&recovered) error_q <= ERR_NONE;
+        ERR_WAIT:  if (&recovered && !halted_q && !b_protocol_error) error_q <= ERR_NONE;
         default:   error_q <= ERR_NONE;
       endcase
     end
@@ -338,15 +373,12 @@ module kfs_dma_axi_write
 
   always_comb begin
     publish = '0;
-    publish[response_head.ring] = b_fire && !b_error && response_head.last && error_q == ERR_NONE;
+    publish[response_head.ring] = b_answer && !m_axi_bresp[1] && response_head.last
+                                && error_q == ERR_NONE;
   end
 
   assign error_hold = error_q != ERR_NONE;
   assign flush      = error_q == ERR_FLUSH;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_response;  // one ID in use, and EXOKAY counts as OKAY
-  assign unused_response = |{m_axi_bid, m_axi_bresp[0]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign halted     = halted_q;
 
 endmodule

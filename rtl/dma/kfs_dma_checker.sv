@@ -26,9 +26,8 @@ module kfs_dma_checker
     input logic                    m_axi_wlast,
     input logic                    m_axi_bvalid,
     input logic                    m_axi_bready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [             1:0] m_axi_bresp,    // only the error bit matters
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [    AXI_ID_W-1:0] m_axi_bid,
+    input logic [             1:0] m_axi_bresp,
 
     // INTERNAL VIEW
     input logic [      5:0]       outstanding,
@@ -42,6 +41,8 @@ module kfs_dma_checker
     input logic [RINGS-1:0]       head_move,
     input logic [RINGS-1:0]       ring_start,
     input logic [RINGS-1:0][31:0] dma_ctrl_head,
+    input logic                   dma_ctrl_axi_error_event,
+    input logic                   dma_ctrl_axi_halted,
 
     // PUBLICATION VIEW
     input kfs_ring_cfg_t [RINGS-1:0] ring,
@@ -131,21 +132,87 @@ module kfs_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && w_has_burst |-> m_axi_wlast == w_expect_last);
 
-  // OUTSTANDING BURSTS
-  int unsigned accepted;
+  // OUTSTANDING BURSTS AND RESPONSE LEGALITY
+  // A response answers the oldest waiting burst when that burst had its AW
+  // and WLAST handshakes in earlier cycles, with BID 0 and BRESP not EXOKAY.
+  // Anything else halts the DMA, and from then on no response answers.
+  int unsigned accepted;  // AW handshakes minus answering responses
   int unsigned completed;  // bursts with WLAST taken, not yet answered
+  logic        b_handshake;
+  logic        legal_response;
+  logic        protocol_error;
+  logic        halted_seen;
+
+  assign b_handshake = m_axi_bvalid && m_axi_bready;
+  assign legal_response = b_handshake && !halted_seen && accepted != 0 && completed != 0
+                        && m_axi_bid == '0 && m_axi_bresp != 2'b01;
+  assign protocol_error = b_handshake && !halted_seen && !legal_response;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accepted  <= 0;
-      completed <= 0;
+      accepted    <= 0;
+      completed   <= 0;
+      halted_seen <= 1'b0;
     end else begin
-      accepted <= accepted + 32'(m_axi_awvalid && m_axi_awready)
-                - 32'(m_axi_bvalid && m_axi_bready && accepted != 0);
+      accepted <= accepted + 32'(m_axi_awvalid && m_axi_awready) - 32'(legal_response);
       completed <= completed + 32'(m_axi_wvalid && m_axi_wready && m_axi_wlast)
-                 - 32'(m_axi_bvalid && m_axi_bready && accepted != 0);
+                 - 32'(legal_response);
+      if (protocol_error) begin
+        halted_seen <= 1'b1;
+      end
     end
   end
+
+  // Exact count until the halt, never below zero
+  a_count_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kfs_dma.u_axi_write.b_answer |-> outstanding != 0 && completed != 0);
+
+  a_answer_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kfs_dma.u_axi_write.b_answer == legal_response);
+
+  // HALT
+  a_halt_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl_axi_halted == halted_seen);
+
+  a_halt_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      protocol_error |=> dma_ctrl_axi_error_event && dma_ctrl_axi_halted);
+
+  a_halt_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n) halted_seen |=> !dma_ctrl_axi_error_event);
+
+  a_halt_no_publish :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halted_seen || protocol_error |-> publish == '0 && head_move == '0 && ring_start == '0);
+
+  a_halt_head :
+  assert property (@(posedge clk) disable iff (!rst_n) halted_seen |=> $stable(dma_ctrl_head));
+
+  a_halt_no_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) halted_seen |-> offer_accept == '0);
+
+  // A burst taken in the protocol error's own cycle is presented in the next
+  a_halt_no_new_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halted_seen && !m_axi_awvalid |=> !m_axi_awvalid);
+
+  // The W channel sends the data of every accepted burst, also after a halt
+  int unsigned w_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_wait <= 0;
+    end else if (m_axi_wvalid || aw_len_queue.size() == 0) begin
+      w_wait <= 0;
+    end else begin
+      w_wait <= w_wait + 1;
+    end
+  end
+
+  a_w_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) w_wait < 16);
 
   a_outstanding_max :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,7 +239,7 @@ module kfs_dma_checker
 
   a_stray_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stray_response |=> kfs_dma.dma_ctrl_axi_error_event);
+      stray_response && !halted_seen |=> dma_ctrl_axi_error_event);
 
   a_stray_keeps_count :
   assert property (@(posedge clk) disable iff (!rst_n) stray_response |=> outstanding == $past(
@@ -228,7 +295,7 @@ module kfs_dma_checker
 
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush |-> accepted == 0 && !m_axi_awvalid && !m_axi_wvalid);
+      flush |-> (accepted == 0 || halted_seen) && !m_axi_awvalid && !m_axi_wvalid);
 
   a_no_offer_after_error :
   assert property (@(posedge clk) disable iff (!rst_n) error_since_flush |-> offer_accept == '0);
@@ -326,10 +393,10 @@ module kfs_dma_checker
         response_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
                                 slot: address_tag.slot, len: m_axi_awlen, addr: m_axi_awaddr});
       end
-      if (m_axi_bvalid && m_axi_bready && response_tags.size() != 0) begin
+      if (legal_response) begin
         void'(response_tags.pop_front());
       end
-      if (m_axi_bvalid && m_axi_bready && (m_axi_bresp[1] || stray_response)) begin
+      if ((legal_response && m_axi_bresp[1]) || protocol_error) begin
         error_since_flush <= 1'b1;
       end else if (flush) begin
         error_since_flush <= 1'b0;
@@ -617,7 +684,8 @@ module kfs_dma_checker
 
   a_write_engine_recovery :
   assert property (@(posedge clk) disable iff (!rst_n)
-      error_state[1] |-> accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
+      error_state[1] |-> (accepted == 0 || halted_seen) && !m_axi_awvalid && lasts_waiting == 0
+          && !m_axi_wvalid);
 
   for (genvar r = 0; r < RINGS; r++) begin : g_slots
     a_slot_window :
@@ -705,7 +773,7 @@ module kfs_dma_checker
           end
         end
       end
-      if (m_axi_bvalid && m_axi_bready && !m_axi_bresp[1] && response_tags.size() != 0) begin
+      if (legal_response && !m_axi_bresp[1]) begin
         for (int unsigned i = 0; i <= response_tags[0].len; i++) begin
           written[response_tags[0].ring][32'((response_tags[0].addr
               - {ring[response_tags[0].ring].base, 12'b0}) >> 4) + i] = 1'b1;

@@ -128,6 +128,7 @@ module kfs_top
   logic                 [          RINGS-1:0]       dma_ctrl_published_event;
   logic                 [          RINGS-1:0]       dma_ctrl_dropped_event;
   logic                                             dma_ctrl_axi_error_event;
+  logic                                             dma_ctrl_axi_halted;
   logic                                             chain_busy;
 
   // SIGNAL PATH
@@ -318,6 +319,7 @@ module kfs_top
       .dma_ctrl_published_event(dma_ctrl_published_event),
       .dma_ctrl_dropped_event  (dma_ctrl_dropped_event),
       .dma_ctrl_axi_error_event(dma_ctrl_axi_error_event),
+      .dma_ctrl_axi_halted     (dma_ctrl_axi_halted),
       .m_axi_awvalid           (m_axi_awvalid),
       .m_axi_awready           (m_axi_awready),
       .m_axi_awid              (m_axi_awid),
@@ -402,6 +404,7 @@ module kfs_top
       .dma_ctrl_published_event        (dma_ctrl_published_event),
       .dma_ctrl_dropped_event          (dma_ctrl_dropped_event),
       .dma_ctrl_axi_error_event        (dma_ctrl_axi_error_event),
+      .dma_ctrl_axi_halted             (dma_ctrl_axi_halted),
       .chain_busy                      (chain_busy)
   );
 

@@ -70,6 +70,7 @@ module tb_kfs_ctrl;
   localparam int S_COMMIT_TAKEN = 7;
   localparam int S_LATE_ARM = 8;
   localparam int S_PPS_LOCKED = 9;
+  localparam int S_AXI_HALTED = 10;
 
   localparam int I_RING0 = 0;
   localparam int I_RING1 = 1;
@@ -147,6 +148,7 @@ module tb_kfs_ctrl;
   logic              [          RINGS-1:0]       published_event = '0;
   logic              [          RINGS-1:0]       dropped_event = '0;
   logic                                          axi_error_event = 1'b0;
+  logic                                          axi_halted = 1'b0;
   logic                                          chain_busy;
 
   assign dma_head[0] = 32'h0000_1230;
@@ -200,6 +202,7 @@ module tb_kfs_ctrl;
       .dma_ctrl_published_event        (published_event),
       .dma_ctrl_dropped_event          (dropped_event),
       .dma_ctrl_axi_error_event        (axi_error_event),
+      .dma_ctrl_axi_halted             (axi_halted),
       .chain_busy                      (chain_busy)
   );
 
@@ -1122,6 +1125,7 @@ module tb_kfs_ctrl;
   task automatic test_w1c_irq_stats();
     logic [31:0] data;
     logic        error;
+    logic [ 9:0] status_before_halt;
     $display("test: W1C, interrupt, statistics");
     write_register(CONTROL, CMD_STATS_CLEAR);
     for (int i = 0; i < 14; i++) expect_register(STAT + 16'(4 * i), 32'd0, "cleared");
@@ -1153,6 +1157,20 @@ module tb_kfs_ctrl;
                     "W1C clears only written ones");
     write_register(FFT_OVERFLOW, 32'h0_0004);
     expect_register(FFT_OVERFLOW, 32'h1_0001, "FFT_OVERFLOW W1C");
+
+    // The DMA's halt shows in STATUS bit 10 and no write clears it
+    read_register(STATUS, data);
+    check(!data[S_AXI_HALTED], "AXI_HALTED before the halt");
+    status_before_halt = data[9:0];
+    @(posedge clk) axi_halted <= 1'b1;
+    expect_status_bit(S_AXI_HALTED, 1'b1, "AXI_HALTED");
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(STATUS, 32'hFFFF_FFFF, 1'b1);
+    expect_status_bit(S_AXI_HALTED, 1'b1, "AXI_HALTED after writes");
+    read_register(STATUS, data);
+    check(data[31:11] == '0 && data[9:0] == status_before_halt, $sformatf(
+          "STATUS bits beside AXI_HALTED changed: 0x%08h", data));
+    @(posedge clk) axi_halted <= 1'b0;
 
     // Event in the access cycle of the clear wins
     fork
