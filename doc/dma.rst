@@ -359,8 +359,8 @@ A protocol error during the recovery from an error response halts the DMA
 the same way. If it comes before that recovery's FIFOs are emptied, d is the
 first cycle that meets the condition of the recovery, or the first cycle
 after the protocol error that meets the condition of step 3, whichever comes
-first. If it comes later, the recovery's discards are those of step 3, and
-recovery never resumes. Only the protocol error gives an
+first. If it comes in the cycle in which they are emptied or later, the
+recovery's discards are those of step 3, and recovery never resumes. Only the protocol error gives an
 event of its own. Error responses before it each gave theirs, and none after
 it does.
 
@@ -438,36 +438,57 @@ its last beat. A host model follows head, checks every published record word
 by word against the generator (header fields filled by the DMA included), and
 writes tail. The slave also flags any write into published, unconsumed bytes.
 Every test checks that the records sent equal the records published plus the
-dropped events, and that each header's ``drop_count`` equals the serial gap to
-the previous published record of its ring. The bound checker
+dropped events, that each header's ``drop_count`` equals the serial gap to
+the previous published record of its ring, and that every accepted burst sent
+all its write data. A case that halts the DMA takes the halt cycle t from the
+B handshake of the response its slave broke, and checks the halt flag from
+t+1, the last error event in t+1, no publication from t on, no AWVALID raised
+after t+1, and a drop pulse three cycles after the start beat of every record
+that starts 1,000 cycles or more after t. The bound checker
 (``kfs_dma_checker``) runs in every test.
 
-==================  ==========================================================
-Test                What it adds
-==================  ==========================================================
-``random``          moderate random traffic on both rings, 16 KB and 8 KB
-                    rings, so records wrap and bursts split at 4 KB and at the
-                    ring end; no drop allowed
-``overload``        more traffic than the bus carries; drops are required
-``ring_full``       the host holds tail for 60,000 cycles, so both rings stay
-                    full across many records, then frees them
-``fifo_overflow``   AWREADY held low for 10,000 cycles while long records
-                    arrive at full beat rate
-``source_abort``    30% of records aborted by the source at a random beat
-``axi_error``       two SLVERR responses, each on a burst accepted with 32
-                    bursts outstanding from both rings
-``reset``           reset in mid-traffic, AXI valids checked low during reset
-                    and in the first cycle after it, then both rings restarted
-``stray_response``  two OKAY responses while no burst is outstanding, with
-                    AWREADY low in their cycle; each must give one error
-                    event, publish nothing and be recovered from
-``irq_settings``    records wait under a count of 1000 and no timeout, then the
-                    count is lowered, the timeout lowered and raised, the count
-                    raised and written 0; every pulse is checked to its cycle
-``throughput``      LOG2_POINTS 14, ring 1 at 4 bytes per cycle and ring 0
-                    integrator dumps at L = 64, with 40% ready-low and late
-                    responses; no drop allowed
-==================  ==========================================================
+====================  ==========================================================
+Test                  What it adds
+====================  ==========================================================
+``random``            moderate random traffic on both rings, 16 KB and 8 KB
+                      rings, so records wrap and bursts split at 4 KB and at the
+                      ring end; no drop allowed
+``overload``          more traffic than the bus carries; drops are required
+``ring_full``         the host holds tail for 60,000 cycles, so both rings stay
+                      full across many records, then frees them
+``fifo_overflow``     AWREADY held low for 10,000 cycles while long records
+                      arrive at full beat rate
+``source_abort``      30% of records aborted by the source at a random beat
+``axi_error``         two SLVERR responses, each on a burst accepted with 32
+                      bursts outstanding from both rings
+``reset``             reset in mid-traffic, AXI valids checked low during reset
+                      and in the first cycle after it, then both rings restarted
+``stray_response``    two OKAY responses while no burst is outstanding, with
+                      AWREADY low in their cycle; the first halts the DMA, the
+                      second is ignored
+``aw_cycle``          an OKAY in the cycle of the AW handshake of the only
+                      burst, which halts the DMA; the burst's data is still
+                      sent
+``wlast_cycle``       an OKAY in the cycle of the WLAST handshake of the only
+                      burst waiting, which halts the DMA
+``before_wlast``      an OKAY while the only burst waiting has its WLAST still
+                      to send, which halts the DMA
+``exokay``            EXOKAY on a burst at its legal time, which halts the DMA
+``bid``               BID 1 on a burst at its legal time, which halts the DMA
+``recovery_fault``    an EXOKAY while the recovery from a SLVERR at 32 bursts
+                      outstanding waits for its responses
+``presented_error``   a SLVERR while an AW is presented and AWREADY stays low
+                      for 300 cycles; the AW is taken, its data sent and its
+                      response awaited before any new AW
+``presented_halt``    as ``presented_error`` with EXOKAY, which halts the DMA
+                      with the AW presented
+``irq_settings``      records wait under a count of 1000 and no timeout, then the
+                      count is lowered, the timeout lowered and raised, the count
+                      raised and written 0; every pulse is checked to its cycle
+``throughput``        LOG2_POINTS 14, ring 1 at 4 bytes per cycle and ring 0
+                      integrator dumps at L = 64, with 40% ready-low and late
+                      responses; no drop allowed
+====================  ==========================================================
 
 The run on fixed seeds gives these results (LOG2_POINTS 10 unless stated).
 
@@ -476,7 +497,7 @@ Test and seed                      Published (0 / 1)   Dropped (0 / 1)   Outstan
 =================================  ==================  ================  ===========
 ``random`` 1                       60 / 120            0 / 0             up to 16
 ``axi_error`` 8                    64 / 130            236 / 470         32 at both errors
-``stray_response`` 14              39 / 80             1 / 0             0 at both responses
+``stray_response`` 14              4 / 7               36 / 73           0 at both responses
 ``throughput`` 10, LOG2_POINTS 14  2 / 128             0 / 0             up to 32
 =================================  ==================  ================  ===========
 

@@ -51,6 +51,14 @@ run "${log2_points}" source_abort 6
 run "${log2_points}" source_abort 7
 run "${log2_points}" burstless_abort 13
 run "${log2_points}" stray_response 14
+run "${log2_points}" aw_cycle 16
+run "${log2_points}" wlast_cycle 17
+run "${log2_points}" before_wlast 18
+run "${log2_points}" exokay 19
+run "${log2_points}" bid 20
+run "${log2_points}" recovery_fault 21
+run "${log2_points}" presented_error 22
+run "${log2_points}" presented_halt 23
 run "${log2_points}" irq_settings 15
 run "${log2_points}" axi_error 8
 run "${log2_points}" reset 9

@@ -35,6 +35,7 @@ module tb_dma;
   logic             [       RINGS-1:0]       published_event;
   logic             [       RINGS-1:0]       dropped_event;
   logic                                      axi_error_event;
+  logic                                      axi_halted;
 
   logic                                      awvalid;
   logic                                      awready;
@@ -74,6 +75,7 @@ module tb_dma;
       .dma_ctrl_published_event(published_event),
       .dma_ctrl_dropped_event  (dropped_event),
       .dma_ctrl_axi_error_event(axi_error_event),
+      .dma_ctrl_axi_halted     (axi_halted),
       .m_axi_awvalid           (awvalid),
       .m_axi_awready           (awready),
       .m_axi_awid              (awid),
@@ -128,6 +130,9 @@ module tb_dma;
   int unsigned error_bursts = 0;  // errors to inject when 32 bursts are outstanding
   int unsigned stray_responses = 0;  // OKAY responses to inject with no burst outstanding
   longint unsigned stray_after = 0;
+  string fault = "";  // response fault to inject once, see the slave
+  longint unsigned fault_after = 3000;
+  bit halt_expected = 1'b0;
   bit irq_monitor = 1'b1;  // generic coalescing checks, off where a test changes the settings
   bit irq_sequence_done = 1'b0;
   longint unsigned error_after = 0;
@@ -351,28 +356,45 @@ module tb_dma;
   } aw_t;
 
   typedef struct {
-    longint unsigned due;
-    logic [1:0]      resp;
+    longint unsigned     due;
+    logic [1:0]          resp;
+    logic [AXI_ID_W-1:0] id;
+    bit                  fault;  // breaks AXI4, so the DMA must halt on it
   } b_t;
 
-  word_t           memory                                                        [longint unsigned];
-  aw_t             aw_queue                                                      [    $];
-  b_t              b_queue                                                       [    $];
-  int unsigned     w_beat = 0;
-  int unsigned     aw_index = 0;
-  int unsigned     slave_outstanding = 0;
-  int unsigned     ring_outstanding                                              [RINGS] = '{0, 0};
-  int              burst_ring_queue                                              [    $];
+  word_t memory[longint unsigned];
+  aw_t aw_queue[$];
+  b_t b_queue[$];
+  int unsigned w_beat = 0;
+  int unsigned aw_index = 0;
+  int unsigned slave_outstanding = 0;
+  int unsigned ring_outstanding[RINGS] = '{0, 0};
+  int burst_ring_queue[$];
   longint unsigned last_b_due = 0;
-  int unsigned     errors_injected = 0;
-  int unsigned     errors_seen = 0;
-  int unsigned     split_4k = 0;
-  int unsigned     split_ring_end = 0;
-  int unsigned     max_outstanding = 0;
-  bit              error_armed = 1'b0;
-  int unsigned     strays_injected = 0;
-  bit              stray_active = 1'b0;  // BVALID shows a response with no burst
-  bit              stray_start;
+  int unsigned errors_injected = 0;
+  int unsigned errors_seen = 0;
+  int unsigned split_4k = 0;
+  int unsigned split_ring_end = 0;
+  int unsigned max_outstanding = 0;
+  bit error_armed = 1'b0;
+  int unsigned strays_injected = 0;
+  bit stray_active = 1'b0;  // BVALID shows a response not tied to a queued burst
+  bit stray_start;
+
+  // Response faults. A fault response halts the DMA, and the halt cycle is
+  // the cycle of its B handshake.
+  int unsigned faults_injected = 0;
+  longint unsigned fault_cycle = 0;
+  bit force_awready;
+  bit force_wready;
+  bit block_wready;
+  longint unsigned awready_low_until = 0;
+  int presented_index = -1;  // AW index of the burst presented at a forced error
+  longint unsigned presented_error_cycle = 0;
+  longint unsigned presented_aw_cycle = 0;
+  longint unsigned presented_b_cycle = 0;
+  longint unsigned next_aw_cycle = 0;
+  int unsigned b_given = 0;  // responses to queued bursts, in AW order
 
   function automatic int ring_of(longint unsigned addr);
     for (int r = 0; r < RINGS; r++) begin
@@ -433,6 +455,8 @@ module tb_dma;
         a.outstanding_at_accept = slave_outstanding;
         a.both_rings = ring_outstanding[0] > 0 && ring_outstanding[1] > 0;
         if (slave_outstanding > max_outstanding) max_outstanding = slave_outstanding;
+        if (presented_index >= 0 && a.index == presented_index) presented_aw_cycle = cycle;
+        if (presented_index >= 0 && a.index == presented_index + 1) next_aw_cycle = cycle;
         aw_queue.push_back(a);
       end
 
@@ -450,8 +474,19 @@ module tb_dma;
           if (wlast) begin
             b_t  b;
             aw_t a;
-            a      = aw_queue.pop_front();
-            b.resp = 2'b00;
+            a       = aw_queue.pop_front();
+            b.resp  = 2'b00;
+            b.id    = '0;
+            b.fault = 1'b0;
+            if (cycle > fault_after && faults_injected == 0
+                && (fault == "exokay" || fault == "bid"
+                    || (fault == "recovery_fault" && errors_injected != 0))) begin
+              b.fault = 1'b1;
+              if (fault == "bid") b.id = 1;
+              else b.resp = 2'b01;
+              faults_injected++;
+              $display("note @%0d: %s response planned on burst %0d", cycle, fault, a.index);
+            end
             if (error_armed && a.outstanding_at_accept == AXI_OUTSTANDING_MAX && a.both_rings
                 && cycle > error_after && errors_injected < error_bursts) begin
               b.resp = 2'b10;
@@ -473,28 +508,74 @@ module tb_dma;
       end
 
       // Response
-      stray_start = 1'b0;
+      stray_start   = 1'b0;
+      force_awready = 1'b0;
+      force_wready  = 1'b0;
+      block_wready  = 1'b0;
       if (bvalid && bready && stray_active) begin
         stray_active = 1'b0;
         bvalid <= 1'b0;
+        if (halt_expected && fault_cycle == 0) fault_cycle = cycle;
       end else if (bvalid && bready) begin
         int r;
+        b_t b;
         r = burst_ring_queue.pop_front();
         bvalid <= 1'b0;
+        bid    <= '0;
         slave_outstanding--;
         ring_outstanding[r]--;
-        void'(b_queue.pop_front());
+        b = b_queue.pop_front();
+        if (b.fault && fault_cycle == 0) fault_cycle = cycle;
+        if (presented_index >= 0 && b_given == presented_index) presented_b_cycle = cycle;
+        b_given++;
 
         // Responses that are due go out back to back
         if (b_queue.size() != 0 && b_queue[0].due <= cycle + 1 && !b_stalled(cycle + 1)) begin
           bvalid <= 1'b1;
           bresp  <= b_queue[0].resp;
+          bid    <= b_queue[0].id;
         end
       end else if (!bvalid && b_queue.size() != 0 && b_queue[0].due <= cycle && !b_stalled(
               cycle
           )) begin
         bvalid <= 1'b1;
         bresp  <= b_queue[0].resp;
+        bid    <= b_queue[0].id;
+      end else if (!bvalid && cycle > fault_after && faults_injected == 0
+                   && fault inside {"aw_cycle", "wlast_cycle", "before_wlast"}
+                   && slave_outstanding == (fault == "aw_cycle" ? 0 : 1) && b_queue.size() == 0
+                   && (fault == "aw_cycle" ? awvalid && !awready
+                       : wvalid && (fault == "wlast_cycle" ? wlast && !wready : !wlast))) begin
+        // An OKAY in the cycle of the presented AW's handshake, in the cycle
+        // of the held WLAST's handshake, or with the burst's WLAST still to come
+        bvalid <= 1'b1;
+        bresp  <= 2'b00;
+        stray_active  = 1'b1;
+        force_awready = fault == "aw_cycle";
+        force_wready  = fault == "wlast_cycle";
+        block_wready  = fault == "before_wlast";
+        faults_injected++;
+        $display("note @%0d: %s response injected", cycle + 1, fault);
+      end else if (!bvalid && cycle > fault_after && faults_injected == 0
+                   && fault inside {"presented_error", "presented_halt"} && awvalid && !awready
+                   && b_queue.size() != 0 && slave_outstanding > 1) begin
+        // The next response breaks off with an AW presented and held for 300 cycles
+        b_queue[0].due = cycle;
+        if (fault == "presented_halt") begin
+          b_queue[0].resp  = 2'b01;
+          b_queue[0].fault = 1'b1;
+        end else begin
+          b_queue[0].resp = 2'b10;
+          errors_injected++;
+        end
+        bvalid <= 1'b1;
+        bresp  <= b_queue[0].resp;
+        bid    <= b_queue[0].id;
+        presented_index       = int'(aw_index);
+        presented_error_cycle = cycle + 1;
+        awready_low_until     = cycle + 300;
+        faults_injected++;
+        $display("note @%0d: %s with AW %0d presented", cycle + 1, fault, aw_index);
       end else if (!bvalid && slave_outstanding == 0 && strays_injected < stray_responses
                    && cycle > stray_after) begin
         // AWREADY is held low with it, so no burst is accepted in its handshake cycle
@@ -507,11 +588,13 @@ module tb_dma;
         $display("note @%0d: response injected with no burst outstanding", cycle + 1);
       end
 
-      awready <= ($unsigned(
+      awready <= (($unsigned(
           $random(slave_seed)
       ) % 100) >= aw_low_percent && !(cycle >= aw_stall_from && cycle < aw_stall_to) &&
-          !stray_start && !stray_active;
-      wready <= ($unsigned($random(slave_seed)) % 100) >= w_low_percent;
+          !stray_start && !stray_active && cycle >= awready_low_until) || force_awready;
+      wready <= (($unsigned(
+          $random(slave_seed)
+      ) % 100) >= w_low_percent || force_wready) && !block_wready;
     end
   end
 
@@ -659,6 +742,44 @@ module tb_dma;
     end
   end
 
+  // HALT
+  // Expected from the fault's handshake cycle t: the event in t+1, the halt
+  // flag from t+1, no publication from t on, no AWVALID raised after t+1, and
+  // a record that starts well after t is refused and its drop pulses three
+  // cycles after its start beat.
+  longint unsigned error_event_cycles      [    $];
+  longint unsigned drop_due                [RINGS] [$];
+  int unsigned     start_drops_checked = 0;
+  logic            awvalid_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && !in_reset) begin
+      bit halted_expected;
+      halted_expected = fault_cycle != 0 && cycle > fault_cycle;
+      if (axi_error_event) error_event_cycles.push_back(cycle);
+      if (axi_halted !== halted_expected)
+        fail($sformatf("halt flag %0b, expected %0b", axi_halted, halted_expected));
+      if (halted_expected && published_event != 0) fail("record published after the halt");
+      if (fault_cycle != 0 && cycle > fault_cycle + 1 && awvalid && !awvalid_before)
+        fail("AWVALID raised after the halt");
+      for (int r = 0; r < RINGS; r++) begin
+        kfs_record_ctrl_t c;
+        c = (r == 0) ? ctrl0 : ctrl1;
+        if (fault_cycle != 0 && cycle > fault_cycle + 1000 && c.valid && c.record_start)
+          drop_due[r].push_back(cycle + 3);
+        if (drop_due[r].size() != 0 && drop_due[r][0] == cycle) begin
+          void'(drop_due[r].pop_front());
+          start_drops_checked++;
+          if (!dropped_event[r])
+            fail($sformatf("ring %0d record refused after the halt gave no drop pulse", r));
+        end else if (fault_cycle != 0 && cycle > fault_cycle + 1003 && dropped_event[r]) begin
+          fail($sformatf("ring %0d drop pulse with no refused record", r));
+        end
+      end
+    end
+    awvalid_before = awvalid;
+  end
+
   // RING SETUP
   task automatic setup_rings();
     for (int r = 0; r < RINGS; r++) begin
@@ -764,6 +885,37 @@ module tb_dma;
         latency_max      = 200;
         stray_responses  = 2;
         stray_after      = 3000;
+        halt_expected    = 1'b1;
+      end
+      "aw_cycle", "wlast_cycle", "before_wlast", "exokay", "bid", "presented_halt",
+          "presented_error": begin
+        records_per_ring = '{40, 80};
+        beats_max        = '{8, 40};
+        record_gap_min   = '{200, 100};
+        record_gap_max   = '{1200, 600};
+        latency_max      = 200;
+        fault            = test_name;
+        halt_expected    = test_name != "presented_error";
+        if (test_name == "presented_error") error_bursts = 1;
+      end
+      "recovery_fault": begin
+        latency_min      = 600;
+        latency_max      = 768;
+        aw_low_percent   = 0;
+        w_low_percent    = 0;
+        beats_min        = '{2, 16};
+        beats_max        = '{8, 64};
+        beat_gap_percent = '{0, 0};
+        record_gap_max   = '{100, 20};
+        records_per_ring = '{150, 300};
+        ring_size        = '{65536, 65536};
+        host_delay_max   = '{20, 20};
+        error_bursts     = 1;
+        error_after      = 2000;
+        fault            = test_name;
+        fault_after      = 0;
+        halt_expected    = 1'b1;
+        max_cycles       = 600000;
       end
       "irq_settings": begin
         records_per_ring    = '{6, 10};
@@ -793,7 +945,7 @@ module tb_dma;
     void'($urandom(seed));
     slave_seed = int'(seed * 7919 + 17);
     configure();
-    if (error_bursts != 0) error_armed = 1'b1;
+    if (error_bursts != 0 && fault != "presented_error") error_armed = 1'b1;
 
     rst_n    = 1'b0;
     in_reset = 1'b1;
@@ -991,7 +1143,25 @@ module tb_dma;
       fail("no 4 KB or ring-end split");
     if (abort_percent[0] != 0 && aborted_count[0] + aborted_count[1] == 0)
       fail("no source abort happened");
-    if (error_bursts != 0 || stray_responses != 0) begin
+    if (aw_queue.size() != 0)
+      fail($sformatf("%0d accepted bursts never sent their write data", aw_queue.size()));
+    if (fault != "" && faults_injected == 0) fail($sformatf("fault %s never injected", fault));
+    if (halt_expected) begin
+      // Every error response comes before the halt, and the halt adds one event
+      if (fault_cycle == 0) fail("no response broke AXI4");
+      if (errors_injected != error_bursts)
+        fail($sformatf("only %0d errors injected", errors_injected));
+      if (stray_responses != 0 && strays_injected != stray_responses)
+        fail($sformatf("only %0d responses without a burst injected", strays_injected));
+      if (errors_seen != errors_injected + 1)
+        fail($sformatf(
+             "%0d error events for %0d error responses and one halt", errors_seen, errors_injected
+             ));
+      if (error_event_cycles.size() == 0 || error_event_cycles[$] != fault_cycle + 1)
+        fail($sformatf("last error event not in the cycle after the halt at %0d", fault_cycle));
+      if (start_drops_checked == 0) fail("no record started after the halt");
+      if (drop_due[0].size() + drop_due[1].size() != 0) fail("drop pulses still due");
+    end else if (error_bursts != 0 || stray_responses != 0) begin
       if (errors_injected != error_bursts)
         fail($sformatf("only %0d errors injected", errors_injected));
       if (strays_injected != stray_responses)
@@ -1006,6 +1176,25 @@ module tb_dma;
       if (published_after_error == 0) fail("nothing published after the error");
     end else if (errors_seen != 0) begin
       fail("unexpected error event");
+    end
+    if (presented_index >= 0) begin
+      // The presented AW is taken after the error, and recovery issues nothing
+      // new before its response
+      if (!(presented_aw_cycle > presented_error_cycle && presented_b_cycle > presented_aw_cycle))
+        fail($sformatf(
+             "presented AW %0d: error %0d, AW %0d, response %0d",
+             presented_index,
+             presented_error_cycle,
+             presented_aw_cycle,
+             presented_b_cycle
+             ));
+      if (!halt_expected && !(next_aw_cycle > presented_b_cycle))
+        fail($sformatf(
+             "AW after the presented one at %0d, before its response at %0d",
+             next_aw_cycle,
+             presented_b_cycle
+             ));
+      if (halt_expected && next_aw_cycle != 0) fail("AW issued after the halt");
     end
     $display("bursts %0d, 4 KB splits %0d, ring-end splits %0d, most outstanding %0d", aw_index,
              split_4k, split_ring_end, max_outstanding);
