@@ -17,9 +17,9 @@ Job and task          Engine      Kind                    Depth       Time      
 ctrl ``prove``        abc pdr     unbounded proof         none        1 min 49 s   PASS
 ctrl ``cover``        smtbmc      reachability            72 cycles   30 s         PASS, 8 of 8
                       (yices)                                                      reached
-dma ``write``         smtbmc      unbounded proof,        none        1 min 5 s    PASS
+dma ``write``         smtbmc      unbounded proof,        none        1 min 12 s   PASS
                       (yices)     4-step induction
-dma ``write_cover``   smtbmc      reachability            24 cycles   38 s         PASS, 3 of 3
+dma ``write_cover``   smtbmc      reachability            24 cycles   11 s         PASS, 6 of 6
                       (yices)                                                      reached
 dma ``slot0``         smtbmc      unbounded proof,        none        3 min 25 s   PASS
                       (bitwuzla)  1-step induction, ring
@@ -34,7 +34,10 @@ The whole run (``make formal``) took 6 minutes 17 seconds on the shared
 machine, 1 minute 49 seconds for the control job and 4 minutes 26 seconds for
 the DMA job. Tasks of one job run side by side (``sby -j 2``), so each time
 above is a task's own elapsed time while it shared the cores with the
-others. The run used 573 CPU seconds, 153% of one core on average.
+others. The run used 573 CPU seconds, 153% of one core on average. The
+times of ``write`` and ``write_cover`` come from a later run of those two
+tasks alone (``sby -j 2``), after the write master's response check and halt
+were added.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -187,8 +190,9 @@ the limit of 32 outstanding bursts do not depend on the size and are built
 as they are in the product. Both rings are 4 KB (256 words) and enabled from
 reset, so records wrap at the ring end and bursts split there.
 
-The AXI slave is free. AWREADY, WREADY, BVALID and BRESP may take any value
-in any cycle, with two assumptions taken from AXI4:
+The AXI slave is free. In the ``slot0``, ``slot1`` and ``system`` tasks,
+AWREADY, WREADY, BVALID and BRESP may take any value in any cycle, with two
+assumptions taken from AXI4:
 
 * a response is given only for a burst whose last data beat the slave has
   taken, and
@@ -200,7 +204,13 @@ error recovery too.
 ``formal/dma/kfs_dma_axi_write_formal.sv`` proves the write master alone. Its
 burst offers and the rings' recovered flags are free inputs, so the result
 holds for whatever the rings offer, including every pattern of records that
-free sources can produce. A reset may also fall in any cycle.
+free sources can produce. A reset may also fall in any cycle. Its slave has
+no assumption at all: BVALID, BID and BRESP are free in every cycle, so it
+may answer with nothing waiting, in the cycle of a burst's AW or WLAST
+handshake, before WLAST, with BID not 0 or with EXOKAY, and the proof covers
+the halt that follows. The harness keeps its own count of accepted and
+completed bursts, lowered only by legal responses before the halt, and its
+own halt flag.
 
 ``formal/dma/kfs_dma_formal.sv`` holds the DMA with free sources. Record
 starts, ends, aborts and lengths are free, and lengths are at most 208 bytes,
@@ -260,15 +270,23 @@ outstanding limit           at most 32 bursts are accepted and unanswered, and  
                             the internal count never exceeds 32
 outstanding count           the internal count equals accepted bursts plus the   a_outstanding_count
                             address being presented
-no spare response           assumed of the slave here; a B handshake with no     a_stray_publishes_nothing,
-                            burst outstanding is checked in simulation           a_stray_keeps_count
+response legality           the write master answers a burst exactly when the    a_answer_legal,
+                            harness finds the response legal, and no answer      a_count_positive,
+                            lowers a count of zero                               a_stray_publishes_nothing,
+                                                                                 a_stray_keeps_count
+halt                        after a protocol error the halt flag is set from     a_halt_flag, a_halt_event,
+                            the next cycle, the error event pulses exactly       a_halt_no_event,
+                            once, nothing is published, no burst is taken from   a_halt_no_publish,
+                            a ring, no AWVALID is raised after that cycle, and   a_halt_no_offer,
+                            the recovery never ends                              a_halt_no_new_aw
 write data order            no WLAST beyond the accepted bursts                  a_w_after_aw, a_wlast
 publication answer          a publication of ring r comes with an OKAY           a_publish_last_burst,
                             response to a last burst of ring r                   a_publish_okay
 publication after recovery  no publication while an error response has come      a_publish_after_recovery
                             since the last flush
-flush drains the bus        at a flush nothing is outstanding or waiting for     a_flush_idle
-                            data
+flush drains the bus        at a flush no AW is presented and no burst waits     a_flush_idle
+                            for data, and before a halt no response is
+                            outstanding either
 no burst after an error     no burst is taken from a ring after an error         a_no_offer_after_error
                             response until the flush
 ==========================  ===================================================  ========================

@@ -5,18 +5,19 @@ module kfs_dma_axi_write_formal
     input logic clk,
     input logic reset_request,
 
-    input logic [RINGS-1:0]                 offer_valid,
-    input logic [RINGS-1:0][AXI_ADDR_W-1:0] offer_addr,
-    input logic [RINGS-1:0][           3:0] offer_len,
-    input logic [RINGS-1:0]                 offer_header,
-    input logic [RINGS-1:0]                 offer_last,
-    input logic [RINGS-1:0][           2:0] offer_header_word,
-    input logic [RINGS-1:0][AXI_DATA_W-1:0] read_data,
-    input logic [RINGS-1:0]                 recovered,
-    input logic                             m_axi_awready,
-    input logic                             m_axi_wready,
-    input logic                             m_axi_bvalid,
-    input logic [      1:0]                 m_axi_bresp
+    input logic [   RINGS-1:0]                 offer_valid,
+    input logic [   RINGS-1:0][AXI_ADDR_W-1:0] offer_addr,
+    input logic [   RINGS-1:0][           3:0] offer_len,
+    input logic [   RINGS-1:0]                 offer_header,
+    input logic [   RINGS-1:0]                 offer_last,
+    input logic [   RINGS-1:0][           2:0] offer_header_word,
+    input logic [   RINGS-1:0][AXI_DATA_W-1:0] read_data,
+    input logic [   RINGS-1:0]                 recovered,
+    input logic                                m_axi_awready,
+    input logic                                m_axi_wready,
+    input logic                                m_axi_bvalid,
+    input logic [AXI_ID_W-1:0]                 m_axi_bid,
+    input logic [         1:0]                 m_axi_bresp
 );
 
   // RESET
@@ -38,6 +39,7 @@ module kfs_dma_axi_write_formal
   logic                    error_hold;
   logic                    flush;
   logic                    axi_error_event;
+  logic                    halted;
   logic [             5:0] outstanding;
   logic                    m_axi_awvalid;
   logic [    AXI_ID_W-1:0] m_axi_awid;
@@ -74,6 +76,7 @@ module kfs_dma_axi_write_formal
       .flush            (flush),
       .recovered        (recovered),
       .axi_error_event  (axi_error_event),
+      .halted           (halted),
       .outstanding      (outstanding),
       .m_axi_awvalid    (m_axi_awvalid),
       .m_axi_awready    (m_axi_awready),
@@ -93,57 +96,60 @@ module kfs_dma_axi_write_formal
       .m_axi_wlast      (m_axi_wlast),
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready),
-      .m_axi_bid        ('0),
+      .m_axi_bid        (m_axi_bid),
       .m_axi_bresp      (m_axi_bresp)
   );
 
   // BUS COUNTS
+  // The slave is free and may break the AXI4 response rules. A response is
+  // legal when the oldest waiting burst had its AW and WLAST handshakes in
+  // earlier cycles, with BID 0 and BRESP not EXOKAY. The first other response
+  // halts the design, and from then on no response answers a burst.
   logic       aw_fire;
   logic       w_last_fire;
   logic       b_fire;
+  logic       b_legal;
+  logic       b_protocol_error;
   logic       b_error;
-  logic [6:0] accepted;  // AW handshakes minus responses
-  logic [6:0] completed;  // WLAST handshakes minus responses
-  logic       tainted;  // an error response came since the last flush
+  logic [6:0] accepted;  // AW handshakes minus legal responses
+  logic [6:0] completed;  // WLAST handshakes minus legal responses
+  logic       tainted;  // an error came since the last flush
+  logic       halted_seen;
+  logic       halted_past;
+  logic       awvalid_past;
+  logic       event_expected;
 
-  assign aw_fire     = m_axi_awvalid && m_axi_awready;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign w_last_fire = m_axi_wvalid && m_axi_wready && m_axi_wlast;
-  assign b_fire      = m_axi_bvalid && m_axi_bready;
-  assign b_error     = b_fire && m_axi_bresp[1];
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign b_legal = b_fire && !halted_seen && accepted != 0 && completed != 0 && m_axi_bid == '0
+                 && m_axi_bresp != 2'b01;
+  assign b_protocol_error = b_fire && !halted_seen && !b_legal;
+  assign b_error = (b_legal && m_axi_bresp[1]) || b_protocol_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      accepted  <= '0;
-      completed <= '0;
-      tainted   <= 1'b0;
+      accepted       <= '0;
+      completed      <= '0;
+      tainted        <= 1'b0;
+      halted_seen    <= 1'b0;
+      halted_past    <= 1'b0;
+      awvalid_past   <= 1'b0;
+      event_expected <= 1'b0;
     end else begin
-      accepted  <= accepted + 7'(aw_fire) - 7'(b_fire);
-      completed <= completed + 7'(w_last_fire) - 7'(b_fire);
+      accepted  <= accepted + 7'(aw_fire) - 7'(b_legal);
+      completed <= completed + 7'(w_last_fire) - 7'(b_legal);
       if (b_error) begin
         tainted <= 1'b1;
       end else if (flush) begin
         tainted <= 1'b0;
       end
-    end
-  end
-
-  // SLAVE
-  // A response follows the last data beat of its burst, and is held with its
-  // code until it is taken.
-  logic       b_hold_q;
-  logic [1:0] b_resp_q;
-
-  always_ff @(posedge clk) begin
-    b_hold_q <= rst_n && m_axi_bvalid && !m_axi_bready;
-    b_resp_q <= m_axi_bresp;
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      assume (!m_axi_bvalid || completed != 0);
-      if (b_hold_q) begin
-        assume (m_axi_bvalid && m_axi_bresp == b_resp_q);
+      if (b_protocol_error) begin
+        halted_seen <= 1'b1;
       end
+      halted_past    <= halted_seen;
+      awvalid_past   <= m_axi_awvalid;
+      event_expected <= b_error;
     end
   end
 
@@ -181,7 +187,7 @@ module kfs_dma_axi_write_formal
       tag_rd_q <= '0;
     end else begin
       tag_wr_q <= tag_wr_q + 5'(aw_fire);
-      tag_rd_q <= tag_rd_q + 5'(b_fire);
+      tag_rd_q <= tag_rd_q + 5'(b_legal);
     end
   end
 
@@ -220,18 +226,18 @@ module kfs_dma_axi_write_formal
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
-      // Outstanding-write tracking
+      // Outstanding-write tracking, exact up to the halt and never below zero
       assert (accepted <= 7'(AXI_OUTSTANDING_MAX));
       assert (outstanding <= 6'(AXI_OUTSTANDING_MAX));
       assert (7'(outstanding) == accepted + 7'(m_axi_awvalid));
-      assert (!b_fire || accepted != 0);
-      assert (!b_fire || outstanding != 0);
+      assert (u_axi_write.b_answer == b_legal);
+      assert (!u_axi_write.b_answer || (outstanding != 0 && accepted != 0));
       assert (completed <= accepted);
 
       // Publication and recovery
       for (int r = 0; r < RINGS; r++) begin
         if (publish[r]) begin
-          assert (b_fire && !m_axi_bresp[1] && !tainted);
+          assert (b_legal && !m_axi_bresp[1] && !tainted);
           assert (tag_head.ring == 1'(r) && tag_head.last);
         end
       end
@@ -240,7 +246,21 @@ module kfs_dma_axi_write_formal
         assert (offer_accept == '0);
       end
       if (flush) begin
-        assert (accepted == 0 && !m_axi_awvalid && !m_axi_wvalid && lasts_waiting == 0);
+        assert ((accepted == 0 || halted_seen) && !m_axi_awvalid && !m_axi_wvalid
+                && lasts_waiting == 0);
+      end
+
+      // Halt after a protocol error
+      assert (axi_error_event == event_expected);
+      assert (halted == halted_seen);
+      if (halted_seen || b_protocol_error) begin
+        assert (publish == '0);
+      end
+      if (halted_seen) begin
+        assert (offer_accept == '0 && u_axi_write.error_q != 2'd0);
+      end
+      if (halted_past && !awvalid_past) begin
+        assert (!m_axi_awvalid);
       end
 
       // Invariants of the write engine
@@ -256,7 +276,13 @@ module kfs_dma_axi_write_formal
                   && tag_queue_q[i].last == u_axi_write.response_queue_q[i].last);
         end
       end
-      assert (tainted == (u_axi_write.error_q == 2'd1 || u_axi_write.error_q == 2'd2));
+      if (!halted_seen) begin
+        assert (tainted == (u_axi_write.error_q == 2'd1 || u_axi_write.error_q == 2'd2));
+      end
+      assert (u_axi_write.halted_q == halted_seen);
+      assert (7'(u_axi_write.completed_q) == completed);
+      assert (u_axi_write.completed_any_q == (completed != 0));
+      assert (u_axi_write.response_empty_q == (accepted == 0));
       assert (u_axi_write.write_wr_ptr_q == u_axi_write.response_wr_ptr_q);
       assert (7'(responses_due) == accepted);
       assert (accepted - completed == lasts_waiting);
@@ -264,7 +290,8 @@ module kfs_dma_axi_write_formal
       assert (u_axi_write.out_wr_ptr_q - u_axi_write.out_rd_ptr_q
               == u_axi_write.out_count_q[OUT_PTR_W-1:0]);
       if (u_axi_write.error_q[1]) begin
-        assert (accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
+        assert ((accepted == 0 || halted_seen) && !m_axi_awvalid && lasts_waiting == 0
+                && !m_axi_wvalid);
       end
     end
   end
@@ -286,6 +313,9 @@ module kfs_dma_axi_write_formal
       cover (publish[0] && !m_axi_awready);
       cover (publish[1] && recovered_once);
       cover (b_error && accepted == 7'd2);
+      cover (halted_seen && m_axi_awvalid && m_axi_awready && u_axi_write.error_q == 2'd1);
+      cover (halted_seen && w_last_fire && accepted == 7'd2);
+      cover (b_protocol_error && tainted && accepted == 7'd2);
     end
   end
 `endif
