@@ -351,3 +351,65 @@ serious need an AXI slave that breaks the AXI4 rules.
      - They are counted as dropped, as for every error response (Output DMA
        note, AXI error).
      - Top-level case ``stray_response`` (drop counters against the model).
+
+Review of the write response rule
+---------------------------------
+
+The DMA now checks every write response against the burst it answers, and a
+response that breaks AXI4 halts the DMA until reset. This rule replaces the
+"No change" rows on the stray write response in the section above. The
+changed plan was reviewed by a reviewer who had only the requirements and
+the rule. One case stays undetected and is in the README known issues: a
+slave that answers one burst twice while a later burst has already sent its
+WLAST, because responses on one AXI ID carry no name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - Resuming after an illegal response. An early response may have its
+       real twin still to come, so later responses are credited to the
+       wrong burst and a record is published before its header is written.
+     - serious
+     - A response with no burst waiting, before its burst's AW or WLAST
+       handshake, with BID not 0 or with EXOKAY is a protocol error. The DMA
+       halts until reset: no new AW, the presented AW and the data of
+       accepted bursts sent, later responses ignored, nothing published, and
+       every unpublished and later record dropped. STATUS.AXI_HALTED shows
+       it.
+     - DMA unit cases ``stray_response``, ``aw_cycle``, ``wlast_cycle``,
+       ``before_wlast``, ``bid`` and ``recovery_fault`` (``dma_unit``). Formal
+       job ``dma`` (``write``, free slave). Checker assertions
+       ``a_answer_legal`` and ``a_halt_*``. Top-level cases
+       ``stray_response`` and ``stray_response_busy``.
+   * - An AW presented but not accepted when recovery ends would lose its
+       data.
+     - serious
+     - Checked and not a fault of the design. The outstanding count takes a
+       burst when it is taken from a ring, so recovery already waited for
+       the presented AW's handshake, data and response. The Output DMA note
+       now states it, and the halt keeps the same rule.
+     - DMA unit cases ``presented_error`` and ``presented_halt``
+       (``dma_unit``). Formal job ``dma`` (``write``, flush drains the bus)
+       and ``a_flush_idle``.
+   * - EXOKAY to a write with AWLOCK 0 was taken as success.
+     - minor
+     - EXOKAY is a protocol error.
+     - DMA unit case ``exokay`` (``dma_unit``).
+   * - A reset of the DMA alone would leave the slave with stale bursts.
+     - minor
+     - The interface note states that the AXI port shares the block's reset
+       with the interconnect. The block has one reset domain.
+     - DMA unit case ``reset`` (``dma_unit``). Top-level cases
+       ``reset_mid_spectrum`` and ``reset_first_cycle``.
+   * - Counting of records lost in recovery and at a halt was unclear.
+     - minor
+     - Each lost record is counted once, at a stated step and cycle (Output
+       DMA note, AXI error and Protocol error and halt).
+     - Published plus dropped equals records sent in every DMA unit case,
+       the drop pulse cycle of records refused after a halt, and the
+       top-level drop counters against the model.

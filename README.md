@@ -40,7 +40,8 @@ top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
 - Filterbank of Stokes I over 1 to 64 channels and 1 to 256 spectra, with
   per-channel gain and offset, requantized to 8, 4 or 2 bits.
 - DMA into two host rings with head and tail registers, record headers,
-  32 writes outstanding, error recovery and interrupt coalescing.
+  32 writes outstanding, error recovery, a halt on write responses that
+  break AXI4, and interrupt coalescing.
 - Shadow registers that commit together at an armed spectrum, start on an
   accepted PPS edge, PPS latching, missing and doubled PPS detection.
 
@@ -170,11 +171,11 @@ because the layout sign-off of `make pnr` covers only part of the design.
 - A table answer is matched to its access by a 4-bit tag, so an answer that
   comes more than 15 accesses late could still be taken. Every unit answers
   within a few cycles, and an access ends after 64.
-- The DMA detects only one kind of AXI4 slave fault, a write response with
-  no burst outstanding. A slave that answers a burst in its own AW cycle
-  leaves error recovery waiting until reset, and a slave that answers before
-  WLAST or answers twice can have a record published before its last words
-  are written.
+- A write response that breaks AXI4 halts the DMA until reset, but one case
+  cannot be told from a legal response: a slave that answers one burst
+  twice while a later burst has already sent its WLAST. The duplicate is
+  taken as the later burst's response, and until a response is found
+  illegal a record may be published before its last words are written.
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
 - The specification fixes the drain time of the chain after a STOP and the
