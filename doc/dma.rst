@@ -328,9 +328,10 @@ until reset. With the protocol error's B handshake in cycle t:
 * the response answers no burst, and from cycle t on no response lowers the
   count of bursts waiting, so the count is exact up to the halt and never
   goes below zero,
-* from cycle t+1 no burst is taken from the rings, a presented AW is held
-  until its handshake, and the write data of every accepted burst is sent in
-  order, so the W channel ends on a WLAST,
+* from cycle t+1 no burst is taken from the rings, so AWVALID rises in
+  cycle t+1 at the latest (for a burst taken in cycle t). A presented AW is
+  held until its handshake, and the write data of every accepted burst is
+  sent in order, so the W channel ends on a WLAST,
 * BREADY stays high, and every later response is taken and ignored. It
   answers no burst, publishes nothing and gives no event,
 * no record is published from cycle t on, and head never moves again,
