@@ -434,3 +434,12 @@ Limits
 * A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
   The ``system`` and slot tasks start from reset once, and the slot tasks'
   induction starts from any state that meets the invariants.
+* The ``slot0``, ``slot1`` and ``system`` tasks keep an AXI4 slave, and an
+  AXI4 slave never answers a write with AWLOCK 0 by EXOKAY, which the write
+  master takes as a protocol error. Their harness does not yet assume this,
+  nor hold the write master's halt flag low and its count of completed
+  bursts equal to the harness's own as invariants, so on the present RTL
+  ``slot0`` and ``slot1`` fail induction and ``system`` fails at step 24.
+  With those four lines in a copy of the harness, ``slot0`` (5 min 42 s) and
+  ``slot1`` (4 min 52 s) pass unbounded and ``system`` passes 28 cycles. The
+  halt itself is proved by the ``write`` task.

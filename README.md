@@ -176,6 +176,12 @@ because the layout sign-off of `make pnr` covers only part of the design.
   twice while a later burst has already sent its WLAST. The duplicate is
   taken as the later burst's response, and until a response is found
   illegal a record may be published before its last words are written.
+- `make formal` fails the DMA `slot0`, `slot1` and `system` tasks on the
+  present RTL, because their harness lets the slave answer EXOKAY, which now
+  halts the DMA (Formal proofs, DMA Limits). The `write` task passes.
+- The top-level cases `stray_response` and `stray_response_busy` fail until
+  the reference model follows the halt on a protocol error (Output DMA note,
+  Protocol error and halt).
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
 - The specification fixes the drain time of the chain after a STOP and the
