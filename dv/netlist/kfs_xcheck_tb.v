@@ -160,6 +160,7 @@ module kfs_xcheck_tb;
       .dma_ctrl_published_event        (2'd0),
       .dma_ctrl_dropped_event          (2'd0),
       .dma_ctrl_axi_error_event        (1'b0),
+      .dma_ctrl_axi_halted             (1'b0),
       .chain_busy                      (1'b0)
   );
 
@@ -185,6 +186,7 @@ module kfs_xcheck_tb;
   wire [1:0] published;
   wire [1:0] dropped;
   wire axi_error;
+  wire axi_halted;
 
   kfs_dma dut (
       .clk                     (clk),
@@ -201,6 +203,7 @@ module kfs_xcheck_tb;
       .dma_ctrl_published_event(published),
       .dma_ctrl_dropped_event  (dropped),
       .dma_ctrl_axi_error_event(axi_error),
+      .dma_ctrl_axi_halted     (axi_halted),
       .m_axi_awvalid           (m_axi_awvalid),
       .m_axi_awready           (1'b0),
       .m_axi_awid              (),
@@ -223,9 +226,9 @@ module kfs_xcheck_tb;
       .m_axi_bresp             (2'd0)
   );
 
-  localparam CONTROLS = 10;
+  localparam CONTROLS = 11;
   wire [CONTROLS-1:0] control = {
-    m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq, published, dropped, axi_error
+    m_axi_awvalid, m_axi_wvalid, m_axi_bready, irq, published, dropped, axi_error, axi_halted
   };
   wire [CONTROLS*NAME_CHARS*8-1:0] control_names = {
     "m_axi_awvalid           ",
@@ -237,7 +240,8 @@ module kfs_xcheck_tb;
     "published_event[0]      ",
     "dropped_event[1]        ",
     "dropped_event[0]        ",
-    "axi_error_event         "
+    "axi_error_event         ",
+    "axi_halted              "
   };
 `elsif KFS_XCHECK_INGRESS
   wire noise_diode;
