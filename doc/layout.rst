@@ -62,8 +62,16 @@ tap cells of placement.
      - whole unit, reorder banks in macros
    * - ``kfs_stokes``
      - 10
-     - 84,913
-     - whole unit, one module
+     - 82,202
+     - whole unit, wiring only (count from ``syn/netlist_test``)
+   * - ``kfs_stokes_channel``
+     - 10
+     - 21,191
+     - four in ``kfs_stokes``, no size parameter
+   * - ``kfs_stokes_frame``
+     - 10
+     - 1,626
+     - one in ``kfs_stokes``, no size parameter
    * - ``kfs_sk``
      - 10
      - 114,715
@@ -149,17 +157,21 @@ The choices follow from these counts.
   keeps its FIFO banks in flops up to ``LOG2_POINTS`` = 12, so it is laid out
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
   every size up to 14 and is in macros at 10.
-- ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
-  modules with nothing to split. The own logic of ``kfs_sk``, its count less
-  those of its eight kurtosis evaluators and the block schedule, is about
-  42,000 cells. These
-  three go whole, and they need a machine with more memory than ours.
+- ``kfs_stokes`` only wires its submodules, so it is laid out as the
+  channel product ``kfs_stokes_channel``, which it repeats for each of the
+  four channels of a beat, and the frame logic ``kfs_stokes_frame``. The
+  pieces add up to 86,390 cells, against 82,202 for the unit synthesized
+  whole.
+- ``kfs_pfb`` (89,000 cells) is a single module with nothing to split. The
+  own logic of ``kfs_sk``, its count less those of its eight kurtosis
+  evaluators and the block schedule, is about 42,000 cells. These two go
+  whole, and they need a machine with more memory than ours.
 
 What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
 ``kfs_fft_lane_rotator`` around their submodules (input and output registers,
 the tag queue, twiddle indices, the frame position of each rotator and the
-lane 0 delay), and the top level of ``kfs_dma``. ``PNR_PIECES`` in the
-Makefile lists every piece.
+lane 0 delay), and the top level of ``kfs_dma``. ``kfs_stokes`` has no logic
+outside its pieces. ``PNR_PIECES`` in the Makefile lists every piece.
 
 Running
 -------
@@ -283,8 +295,8 @@ finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ingress``
 included. The one run of ``kfs_ingress`` (old constraint file)
 was stopped in detailed routing by the machine running out of memory, at
-11 GB, beside other layout and simulation jobs. ``kfs_stokes``, ``kfs_pfb``
-and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
-pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
-memory of this machine next to other work. The first three need a split of
-their own logic in the RTL, or a larger machine.
+11 GB, beside other layout and simulation jobs. ``kfs_pfb`` and ``kfs_sk``
+(89,000 and 115,000 cells) and the 42,000 to 45,000-cell pieces
+(``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the memory
+of this machine next to other work. The first two need a split of their own
+logic in the RTL, or a larger machine.

@@ -74,3 +74,22 @@ Every output beat leaves exactly 7 cycles after its input beat, with its
 valid, frame_start, frame_end and tag. Each 18 x 18 multiply is split on one
 factor into a 9-bit signed and a 9-bit unsigned part over two register
 stages, so no adder in the unit is wider than 29 bits.
+
+Structure
+---------
+
+``kfs_stokes`` holds no logic of its own. It wires one
+``kfs_stokes_channel`` for each of the four channels of a beat and one
+``kfs_stokes_frame``, so that each can be laid out as a piece of its own.
+
+- ``kfs_stokes_channel`` registers X and Y of its channel and forms the four
+  products from stage 1 to the output register of stage 7. It returns its
+  saturation flag from stage 5.
+- ``kfs_stokes_frame`` delays the frame beat, keeps the shift copy and counts
+  the saturated channels into the status. It hands the shift to the channels
+  from its stage 1 register, and every channel carries its own copy of the
+  shift through the later stages.
+
+Every signal between the two leaves a register. The shift reaches a register
+directly in each channel, and the saturation flags reach the stage 6 count
+through a population count of four bits.

@@ -85,9 +85,9 @@ keeps the behaviour and the latency at the unit's ports.
   sums, so the latency stays at three cycles.
 - ``kfs_fft_delay``. The output half select of a RAM delay line is held in
   eight copies of 36 bits each, and the hold register loads on every cycle.
-- ``kfs_stokes``. Stage 2 registers the four partial products of each output,
-  and stage 3 sums them, with the low nine bits summed on their own so that
-  the widest adder stays at 28 bits.
+- ``kfs_stokes_channel``. Stage 2 registers the four partial products of
+  each output, and stage 3 sums them, with the low nine bits summed on their
+  own so that the widest adder stays at 28 bits.
 - ``kfs_sk_eval``. M enters the S2 product as three 3-bit parts, and the
   partial products are summed over stages 2 and 3.
 - ``kfs_ingress_histogram``. The program length is stored as it arrives, and

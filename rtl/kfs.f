@@ -22,6 +22,8 @@ rtl/fft/kfs_fft_sdf_stage.sv
 rtl/fft/kfs_twiddle.sv
 rtl/fft/kfs_twiddle_table.sv
 rtl/separate/kfs_separate.sv
+rtl/stokes/kfs_stokes_channel.sv
+rtl/stokes/kfs_stokes_frame.sv
 rtl/stokes/kfs_stokes.sv
 rtl/sk/kfs_sk.sv
 rtl/sk/kfs_sk_eval.sv
