@@ -79,7 +79,15 @@ tap cells of placement.
    * - ``kfs_pfb``
      - 10
      - 88,653
-     - whole unit, one module
+     - whole unit, before the split into the two pieces below
+   * - ``kfs_pfb_memory``
+     - 10
+     - 12,897
+     - one in ``kfs_pfb``, tap and coefficient memories in macros
+   * - ``kfs_pfb_lane``
+     - 10
+     - 9,657
+     - eight in ``kfs_pfb``, no size parameter
    * - ``kfs_dma``
      - 10
      - 126,679
@@ -149,16 +157,19 @@ The choices follow from these counts.
   keeps its FIFO banks in flops up to ``LOG2_POINTS`` = 12, so it is laid out
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
   every size up to 14 and is in macros at 10.
-- ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
-  modules with nothing to split. The own logic of ``kfs_sk``, its count less
-  those of its eight kurtosis evaluators and the block schedule, is about
-  42,000 cells. These
-  three go whole, and they need a machine with more memory than ours.
+- ``kfs_pfb`` is laid out as its memory module and one FIR lane, because
+  the eight lanes are alike. The memory module and eight lanes add up to
+  90,153 cells.
+- ``kfs_stokes`` (85,000 cells) is a single module with nothing to split.
+  The own logic of ``kfs_sk``, its count less those of its eight kurtosis
+  evaluators and the block schedule, is about 42,000 cells. These two go
+  whole, and they need a machine with more memory than ours.
 
 What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
 ``kfs_fft_lane_rotator`` around their submodules (input and output registers,
 the tag queue, twiddle indices, the frame position of each rotator and the
-lane 0 delay), and the top level of ``kfs_dma``. ``PNR_PIECES`` in the
+lane 0 delay), and the top level of ``kfs_dma``. ``kfs_pfb`` only connects
+its pieces, so they leave none of its logic out. ``PNR_PIECES`` in the
 Makefile lists every piece.
 
 Running
@@ -281,10 +292,10 @@ Not run
 constraint file (1,352 hold buffers), and its detailed routing had not
 finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ingress``
-included. The one run of ``kfs_ingress`` (old constraint file)
-was stopped in detailed routing by the machine running out of memory, at
-11 GB, beside other layout and simulation jobs. ``kfs_stokes``, ``kfs_pfb``
-and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
-pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
-memory of this machine next to other work. The first three need a split of
-their own logic in the RTL, or a larger machine.
+and the two pieces of ``kfs_pfb`` included. The one run of ``kfs_ingress``
+(old constraint file) was stopped in detailed routing by the machine running
+out of memory, at 11 GB, beside other layout and simulation jobs. ``kfs_stokes`` and
+``kfs_sk`` (85,000 and 115,000 cells) and the 42,000 to 45,000-cell pieces
+(``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the memory
+of this machine next to other work. The first two need a split of their own
+logic in the RTL, or a larger machine.

@@ -166,6 +166,28 @@ row N/8-1-c, whose lane 7-l gives taps 3 and 2 of lane l. The two rows have
 opposite parity and fall into different banks, and both are read in the same
 cycle.
 
+Modules
+-------
+
+``kfs_pfb`` has no logic of its own. It connects one memory module and eight
+lane modules, so that each can be laid out apart from the others.
+
+====================  =========  ===============================================
+Module                Instances  Contents
+====================  =========  ===============================================
+``kfs_pfb_memory``    1          input register, warm-up count, tag and status
+                                 hold, tap memory, coefficient banks, table
+                                 port, beat pipeline, lane operand registers
+``kfs_pfb_lane``      8          products, pair sums, rounding and saturation
+                                 of one lane for X and Y
+====================  =========  ===============================================
+
+The memory module registers the operands of every lane (the four samples of
+X and of Y, and the four coefficients) and sends them to the lanes straight
+from these flops. A lane adds four register stages, and the memory module
+drives the output frame beat from the last of its six beat registers, which
+lines up with the lane results.
+
 Verification
 ------------
 

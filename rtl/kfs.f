@@ -9,6 +9,8 @@ rtl/ingress/kfs_ingress_histogram.sv
 rtl/ingress/kfs_ingress_pattern.sv
 rtl/ingress/kfs_ingress_sine_table.sv
 rtl/ingress/kfs_ingress_source.sv
+rtl/pfb/kfs_pfb_memory.sv
+rtl/pfb/kfs_pfb_lane.sv
 rtl/pfb/kfs_pfb.sv
 rtl/fft/kfs_fft.sv
 rtl/fft/kfs_fft_butterfly.sv
