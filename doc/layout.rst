@@ -78,8 +78,8 @@ tap cells of placement.
      - one in ``kfs_sk``
    * - ``kfs_pfb``
      - 10
-     - 88,653
-     - whole unit, before the split into the two pieces below
+     - 88,060
+     - whole unit
    * - ``kfs_pfb_memory``
      - 10
      - 12,897
@@ -159,7 +159,7 @@ The choices follow from these counts.
   every size up to 14 and is in macros at 10.
 - ``kfs_pfb`` is laid out as its memory module and one FIR lane, because
   the eight lanes are alike. The memory module and eight lanes add up to
-  90,153 cells.
+  90,153 cells, against 88,060 for the whole unit in one synthesis run.
 - ``kfs_stokes`` (85,000 cells) is a single module with nothing to split.
   The own logic of ``kfs_sk``, its count less those of its eight kurtosis
   evaluators and the block schedule, is about 42,000 cells. These two go
