@@ -87,8 +87,16 @@ tap cells of placement.
      - one in ``kfs_sk``
    * - ``kfs_pfb``
      - 10
-     - 88,653
-     - whole unit, one module
+     - 88,060
+     - whole unit
+   * - ``kfs_pfb_memory``
+     - 10
+     - 12,897
+     - one in ``kfs_pfb``, tap and coefficient memories in macros
+   * - ``kfs_pfb_lane``
+     - 10
+     - 9,657
+     - eight in ``kfs_pfb``, no size parameter
    * - ``kfs_dma``
      - 10
      - 126,679
@@ -185,15 +193,17 @@ The choices follow from these counts.
   four channels of a beat, and the frame logic ``kfs_stokes_frame``. The
   pieces add up to 86,390 cells, against 82,202 for the unit synthesized
   whole.
-- ``kfs_pfb`` (89,000 cells) is a single module with nothing to split. The
-  own logic of ``kfs_sk``, its count less those of its eight kurtosis
-  evaluators and the block schedule, is about 42,000 cells. These two go
-  whole, and they need a machine with more memory than ours.
+- ``kfs_pfb`` is laid out as its memory module and one FIR lane, because
+  the eight lanes are alike. The memory module and eight lanes add up to
+  90,153 cells, against 88,060 for the whole unit in one synthesis run.
+- The own logic of ``kfs_sk``, its count less those of its eight kurtosis
+  evaluators and the block schedule, is about 42,000 cells. It goes whole,
+  and it needs a machine with more memory than ours.
 
 What the pieces leave out: the top level of ``kfs_dma``, which has no logic
 of its own. The FFT pieces hold all of the FFT's logic, and ``kfs_stokes``
-has none outside its pieces. ``PNR_PIECES`` in the Makefile lists every
-piece.
+and ``kfs_pfb`` have none outside their pieces. ``PNR_PIECES`` in the
+Makefile lists every piece.
 
 Running
 -------
@@ -315,10 +325,10 @@ Not run
 constraint file (1,352 hold buffers), and its detailed routing had not
 finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ingress``
-included. The one run of ``kfs_ingress`` (old constraint file)
-was stopped in detailed routing by the machine running out of memory, at
-11 GB, beside other layout and simulation jobs. ``kfs_pfb`` and ``kfs_sk``
-(89,000 and 115,000 cells) and the 42,000 to 45,000-cell pieces
+and the two pieces of ``kfs_pfb`` included. The one run of ``kfs_ingress``
+(old constraint file) was stopped in detailed routing by the machine running
+out of memory, at 11 GB, beside other layout and simulation jobs. ``kfs_sk``
+(115,000 cells) and the 42,000 to 45,000-cell pieces
 (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the memory
 of this machine next to other work. The first two need a split of their own
 logic in the RTL, or a larger machine.
