@@ -617,6 +617,7 @@ package kfs_tb_pkg;
     longint matched[RINGS];
     longint header_drops[RINGS];
     int unsigned mismatch_print_limit = 8;
+    int record_log_fd = 0;  // header times of published records, for cases that observe a start
 
     // Header fields compared by name
     kfs_header_field_t fields[$];
@@ -797,6 +798,15 @@ package kfs_tb_pkg;
       return differences;
     endfunction
 
+    // Ring, first spectrum, config count, PPS count and sample offset
+    function void log_record(int unsigned ring, longint spectrum, logic [AXI_DATA_W-1:0] seen[$]);
+      logic [31:0] config_word = header_word(seen, 6);
+      logic [31:0] pps_count = header_word(seen, 4);
+      logic [31:0] sample_offset = header_word(seen, 5);
+      $fdisplay(record_log_fd, "%0d %0h %0d %0d %0d", ring, spectrum, config_word[15:0], pps_count,
+                sample_offset);
+    endfunction
+
     // Checks one record rebuilt from the ring, header line first
     function void check(int unsigned ring, logic [AXI_DATA_W-1:0] seen[$]);
       longint spectrum;
@@ -807,6 +817,7 @@ package kfs_tb_pkg;
       published[ring]++;
       spectrum = longint'({header_word(seen, 3) & 32'hFFFF, header_word(seen, 2)});
       header_drops[ring] += longint'(header_word(seen, 7));
+      if (record_log_fd != 0) log_record(ring, spectrum, seen);
 
       if (!by_spectrum[ring].exists(spectrum)) begin
         tb_error($sformatf(
@@ -1119,7 +1130,12 @@ package kfs_tb_pkg;
   localparam int SETTING_DELAY = 2;  // access cycle to the cycle the DMA's copy acts
   // IRQ_STATUS bits that a scenario read is compared on
   localparam logic [IRQ_BITS-1:0] IRQ_READ_MASK = (1 << IRQ_RING0) | (1 << (IRQ_RING0 + 1))
-      | (1 << IRQ_AXI_ERROR);
+      | (1 << IRQ_COMMIT_DONE) | (1 << IRQ_AXI_ERROR);
+  localparam logic [15:0] ADDRESS_CONTROL = 16'h0008;
+  localparam logic [15:0] ADDRESS_STATUS = 16'h000C;
+  localparam logic [15:0] ADDRESS_CONFIG_COUNT = 16'h0018;
+  localparam int unsigned STATUS_COMMIT_PENDING = 5;
+  localparam int unsigned STATUS_COMMIT_TAKEN = 7;
 
   typedef struct packed {
     logic access;                        // APB access cycle
@@ -1200,6 +1216,9 @@ package kfs_tb_pkg;
     longint pps_doubled = 0;
     longint commits_done = 0;
     longint late_arms_seen = 0;
+    longint commit_reads = 0;
+    bit commit_closed = 0;  // a completion with no accepted ARM since
+    longint commit_done_at;
     logic irq_last = 1'b0;
 
     function new();
@@ -1263,6 +1282,7 @@ package kfs_tb_pkg;
       end
       settings.delete();
       commit_open = 0;
+      commit_closed = 0;
       period = 0;
       tolerance = 0;
       locked = 0;
@@ -1399,7 +1419,17 @@ package kfs_tb_pkg;
                                                    && in.ingress_running === 1'b0))
         return 0;
       commit_open = 0;
+      commit_closed = 1;
+      commit_done_at = now;
       commits_done++;
+      tb_note($sformatf(
+              "commit taken in cycle %0d completed in cycle %0d (%s), model window %0d to %0d",
+              commit_take,
+              now,
+              in.filterbank_count == commit_count ? "filterbank count" : "chain idle",
+              commit_expected.low,
+              commit_expected.high
+              ));
       if (commit_expected.low > commit_expected.high)
         fail($sformatf("commit completed in cycle %0d, the model has it ended by a reset", now));
       else if (now < commit_expected.low || now > commit_expected.high)
@@ -1458,6 +1488,8 @@ package kfs_tb_pkg;
                ));
       end
 
+      commit_reads_check(now, in);
+
       // APB accesses
       if (in.access && in.write && !in.error) begin
         case (in.address)
@@ -1479,6 +1511,44 @@ package kfs_tb_pkg;
       end
       // an event wins over a clear in the same cycle
       status |= events;
+    endfunction
+
+    // CONFIG_COUNT reads the two counts of its access cycle, so its filterbank
+    // field shows the new count from the completion cycle on. STATUS shows a
+    // taken commit as pending up to the completion cycle and clear after it.
+    function void commit_reads_check(longint now, kfs_irq_inputs_t in);
+      logic [2:0] commit_bits;
+      if (in.access && in.write && !in.error && in.address == ADDRESS_CONTROL && in.data[3])
+        commit_closed = 0;
+      if (!in.access || in.write || in.error) return;
+      if (in.address == ADDRESS_CONFIG_COUNT) begin
+        commit_reads++;
+        if (in.rdata !== {in.filterbank_count, in.ingress_count})
+          fail($sformatf(
+               "CONFIG_COUNT read 0x%08h in cycle %0d, filterbank count %0d and ingress count %0d",
+               in.rdata,
+               now,
+               in.filterbank_count,
+               in.ingress_count
+               ));
+      end
+      if (in.address != ADDRESS_STATUS) return;
+      commit_bits = in.rdata[STATUS_COMMIT_TAKEN:STATUS_COMMIT_PENDING];
+      if ((commit_open && now > commit_take) || (commit_closed && now == commit_done_at)) begin
+        commit_reads++;
+        if (commit_bits !== 3'b101)
+          fail($sformatf(
+               "STATUS read 0x%08h in cycle %0d, the commit taken in cycle %0d is pending",
+               in.rdata,
+               now,
+               commit_take
+               ));
+      end else if (commit_closed && now > commit_done_at) begin
+        commit_reads++;
+        if (commit_bits !== 3'b000)
+          fail($sformatf(
+               "STATUS read 0x%08h in cycle %0d, the last commit has completed", in.rdata, now));
+      end
     endfunction
 
     // Pin in cycle now against the prediction made in cycle now-1
@@ -1516,7 +1586,8 @@ package kfs_tb_pkg;
                rises, checked, mismatches, requests[0], requests[1]);
       $display("irq: PPS accepted %0d, missing %0d, doubled %0d", pps_accepted, pps_missing,
                pps_doubled);
-      $display("irq: commits completed %0d, late arms %0d", commits_done, late_arms_seen);
+      $display("irq: commits completed %0d, late arms %0d, %0d commit reads checked", commits_done,
+               late_arms_seen, commit_reads);
       $display("irq: ring requests by count %0d, by timeout %0d, by a new setting %0d",
                requests_by_count, requests_by_timeout, requests_by_setting);
       $display(

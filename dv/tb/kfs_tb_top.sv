@@ -667,6 +667,7 @@ module kfs_tb_top
     if (diode_fd != 0) $fclose(diode_fd);
     if (stokes_fd != 0) $fclose(stokes_fd);
     if (separate_fd != 0) $fclose(separate_fd);
+    if (scoreboard.record_log_fd != 0) $fclose(scoreboard.record_log_fd);
     if (error_count == 0) begin
       $display("PASS: %s %s", test_name, case_dir);
       $finish;
@@ -820,6 +821,8 @@ module kfs_tb_top
     if ($value$plusargs("diode_log=%s", dump_path)) diode_fd = $fopen(dump_path, "w");
     if ($value$plusargs("stokes_dump=%s", dump_path)) stokes_fd = $fopen(dump_path, "w");
     if ($value$plusargs("separate_dump=%s", dump_path)) separate_fd = $fopen(dump_path, "w");
+    if ($value$plusargs("record_log=%s", dump_path))
+      scoreboard.record_log_fd = $fopen(dump_path, "w");
     $display("case %s: LOG2_POINTS %0d, %0d cycles, seed %0d, AXI ready low %0d%%, latency %0d",
              case_dir, LOG2_POINTS, run_cycles, seed, axi.ready_low_percent, axi.max_latency);
 

@@ -8,12 +8,19 @@ PFB_WARM_UP = 3
 # ingress_ctrl_running stays high this many cycles after the pin beat that ends a run
 INGRESS_TAIL = 7
 SK_FILTERBANK_LATENCY = 14
-# The filterbank's load of a new count and the control compare are not timed by
-# the specification, so a completion may come this many cycles after the
-# restart frame_start reaches the filterbank.
-COMMIT_DONE_SLACK = 16
+# The filterbank loads a new count on the restart frame_start beat at its input,
+# so filterbank_ctrl_config_count shows it from the next cycle, and the commit
+# completes in that cycle.
+FILTERBANK_LOAD_DELAY = 1
+# The specification bounds the drain of a stopped run from below only, by the
+# last frame passing the filterbank input. The model takes the chain as idle
+# at the latest this many frames after the run's last pin beat.
+DRAIN_FRAMES = 8
 
 STATUS_RUN_ACTIVE = 1 << 0
+STATUS_START_PENDING = 1 << 1
+STATUS_INGRESS_RUNNING = 1 << 3
+STATUS_CHAIN_BUSY = 1 << 4
 STATUS_PPS_START_ARMED = 1 << 2
 STATUS_COMMIT_PENDING = 1 << 5
 STATUS_COMMIT_ARMED = 1 << 6
@@ -52,6 +59,7 @@ class Commit:
         self.count = None    # config count of spectrum A
         self.cancel = None   # access cycle of the STOP that cancels it
         self.reset = None    # cycle of a reset that ends it
+        self.idle = None     # first idle cycle after its run, where a held START shows it
 
     def done_window(self, sizes):
         """First and last cycle in which the commit can complete, None while untaken."""
@@ -64,9 +72,12 @@ class Commit:
         end = self.run.get('end_beat')
         if end is None or start + first * frame < end:
             arrive = start + first * frame + sk_latency(sizes) + SK_FILTERBANK_LATENCY
-            return arrive, arrive + COMMIT_DONE_SLACK
-        # the run ended before spectrum A left the PFB, so the chain going idle completes it
-        return end + sk_latency(sizes), end + 8 * frame
+            return arrive + FILTERBANK_LOAD_DELAY, arrive + FILTERBANK_LOAD_DELAY
+        # the run ended before spectrum A left the PFB, so the chain going idle
+        # completes it, in the first idle cycle when a held START observed that cycle
+        if self.idle is not None:
+            return self.idle, self.idle
+        return end + INGRESS_TAIL + 1, end + DRAIN_FRAMES * frame
 
     def pending_in(self, cycle, sizes):
         """COMMIT_PENDING in a cycle: True, False, or Unsure raised."""
@@ -153,18 +164,60 @@ def pps_start_edge(checker, access, previous_end, sizes):
     return edge
 
 
-def start_beats(scheduled, checker, sizes):
+def drain_window(access, end, sizes, spectra):
+    """First and last cycle in which the chain can first be idle for a START with
+    access cycle access after a run of some spectra whose last pin beat is end-1,
+    or None when the chain is idle for certain. The last beat of that run is at
+    the filterbank input in cycle end-1 + sk_latency + 14, so the chain is busy up
+    to there. A run of warm-up spectra only sends nothing past the PFB, and its
+    last frame leaves the ingress in cycle end+7."""
+    from .chain import sk_latency
+    if end is None or access > end + DRAIN_FRAMES * sizes.frame_cycles:
+        return None
+    if spectra > PFB_WARM_UP:
+        low = end + sk_latency(sizes) + SK_FILTERBANK_LATENCY
+    else:
+        low = end + INGRESS_TAIL + 1
+    high = max(access, end + DRAIN_FRAMES * sizes.frame_cycles)
+    return max(access, low), high
+
+
+def drain_start(access, end, sizes, observed, index, spectra):
+    """Pin beat of sample 0 for a START with access cycle access: the cycle after the
+    first idle cycle. While the chain drains that cycle is taken from the
+    observation of the run's first record, and checked against the window."""
+    window = drain_window(access, end, sizes, spectra)
+    if window is None:
+        return access + regs.START_LATENCY, None
+    beat = observed.get(index)
+    if beat is None:
+        return window[0] + 1, 'provisional'
+    if not window[0] <= beat - 1 <= window[1]:
+        raise ValueError('run %d: START in cycle %d after a run ending at pin beat %d, first '
+                         'idle cycle %d observed, the specification allows %d to %d' % (
+                             index, access, end, beat - 1, window[0], window[1]))
+    return beat, 'observed'
+
+
+def start_beats(scheduled, checker, sizes, observed=None):
     """Pin beat of sample 0 of every run, from the START and START_PPS writes."""
     frame = sizes.frame_cycles
     beats = []
     waiting = None
+    held = None   # the waiting start is a START held while the chain drains
     end = None
+    spectra = 0   # of the run that ended at end
     for access, entry in scheduled:
-        if entry[1] != 'W':
+        if entry[1] != 'W' or 'E' in entry[4:]:
             continue
+        if waiting is not None and access > waiting:
+            waiting = held = None
         for kind, *_ in regs.decode(entry[2], entry[3]):
             if kind == 'start':
-                beats.append(access + regs.START_LATENCY)
+                beat, how = drain_start(access, end, sizes, observed or {}, len(beats), spectra)
+                beats.append(beat)
+                if how is not None:
+                    waiting, held = beat, end
                 end = None
             elif kind == 'start_pps':
                 waiting = pps_start_edge(checker, access, end, sizes)
@@ -172,13 +225,20 @@ def start_beats(scheduled, checker, sizes):
                     beats.append(waiting)
                     end = None
             elif kind == 'stop':
+                if held is not None and waiting - 1 <= access <= waiting:
+                    raise ValueError('STOP in cycle %d meets the start of run %d, held until '
+                                     'cycle %d' % (access, len(beats) - 1, waiting))
                 # a STOP in the cycle of the edge wins
                 if waiting is not None and access <= waiting:
                     beats.pop()
                     waiting = None
+                    if held is not None:
+                        # the stopped run still drains
+                        end, held = held, None
                 elif beats and end is None:
                     last = (access + regs.STOP_LATENCY - beats[-1]) // frame
                     end = beats[-1] + (last + 1) * frame
+                    spectra = last + 1
     return beats
 
 
@@ -202,7 +262,8 @@ def resolve(case, entries, sizes, pins, resets, end):
     for _ in range(4):
         merged = sorted(entries + extra, key=lambda e: e[0])
         scheduled = schedule(merged)
-        starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end), sizes)
+        starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end), sizes,
+                             case.get('observed_starts'))
         new = []
         for item in case['timeline']:
             if item[0] != 'at_spectrum':
@@ -253,6 +314,8 @@ def plan(case, sizes):
     result.late_arms = []
     result.irq_clears = []
     result.stats_clears = []
+    result.held = []   # STARTs held while the chain drains
+    observed = case.get('observed_starts') or {}
     shadow = dict(regs.RESET_CFG)
     live = dict(regs.RESET_LIVE)
     tables = {'pfb': {}, 'fb': {}}
@@ -272,11 +335,12 @@ def plan(case, sizes):
             return None
         return commit
 
-    def begin_run(access, beat):
+    def begin_run(access, beat, how=None):
         state['config_count'] = (state['config_count'] + 1) & 0xFFFF
         configs = [(0, state['config_count'], dict(shadow))]
         run = {
             'index': len(result.runs), 'start': beat, 'configs': configs,
+            'start_access': access, 'start_how': how,
             'coefficients': _coefficients(tables['pfb'], sizes),
             'fb_table': dict(tables['fb']),
             'overrange_level': live['overrange_level'],
@@ -346,25 +410,74 @@ def plan(case, sizes):
         return out
 
     def config_count_read(access):
-        """CONFIG_COUNT once the chain is idle: the count of the last spectrum begun,
-        and in the upper half the count of the last spectrum that left the PFB."""
+        """CONFIG_COUNT in its access cycle: the count of the newest spectrum that the
+        ingress decided before it, and in the upper half the count that the
+        filterbank loaded last, from the cycle after the frame_start of a spectrum
+        past the PFB warm-up reached it."""
+        from .chain import sk_latency
         runs = [run for run in all_runs() if run['start'] < access
                 and run.get('reset_cycle', access + 1) > access]
         after_reset = max([cycle for cycle, _ in resets if cycle < access], default=-1)
         runs = [run for run in runs if run['start'] > after_reset]
-        if runs and (runs[-1].get('end_beat') is None
-                     or access <= runs[-1]['end_beat'] + 8 * frame):
-            raise Unsure('CONFIG_COUNT read in cycle %d while a run is in the chain' % access)
+        if runs and runs[-1]['start'] + 1 >= access:
+            raise Unsure('CONFIG_COUNT read in cycle %d meets the start of a run' % access)
 
         def count_of(run, spectrum):
             return [count for first, count, _ in run['configs'] if first <= spectrum][-1]
 
-        ingress = count_of(runs[-1], runs[-1]['spectra'] - 1) if runs else 0
+        def last_spectrum(run):
+            return run['spectra'] - 1 if run.get('end_beat') is not None else None
+
+        def decided(run, latency):
+            """Newest spectrum of a run whose cycle start + latency + s.N/8 lies before access."""
+            newest = (access - 1 - run['start'] - latency) // frame
+            last = last_spectrum(run)
+            return newest if last is None else min(newest, last)
+
+        ingress = count_of(runs[-1], decided(runs[-1], 1)) if runs else 0
         filterbank = 0
+        arrive = sk_latency(sizes) + SK_FILTERBANK_LATENCY + FILTERBANK_LOAD_DELAY - 1
         for run in runs:
-            if run['spectra'] > PFB_WARM_UP:
-                filterbank = count_of(run, run['spectra'] - 1)
+            newest = decided(run, arrive)
+            if newest >= PFB_WARM_UP:
+                filterbank = count_of(run, newest)
         return ingress | (filterbank << 16)
+
+    def held_status(access):
+        """START_PENDING, RUN_ACTIVE, INGRESS_RUNNING and CHAIN_BUSY in a cycle, from the
+        held STARTs: value and mask. A held START waits from the cycle after its access
+        to the first idle cycle i, and the start pulse comes in i+1."""
+        value = 0
+        mask = STATUS_START_PENDING | STATUS_RUN_ACTIVE
+        for held in result.held:
+            a, beat, end = held['access'], held['beat'], held['end']
+            cancel = held.get('cancel')
+            if access <= a:
+                continue
+            if cancel is not None:
+                # a STOP cancels the waiting start from the cycle after its access
+                if access <= cancel:
+                    value |= STATUS_START_PENDING
+                continue
+            if held['how'] == 'provisional':
+                if access <= held['high'] + 2:
+                    mask &= ~(STATUS_START_PENDING | STATUS_RUN_ACTIVE)
+                continue
+            idle = beat - 1
+            if access < idle:
+                value |= STATUS_START_PENDING
+            elif access <= beat:
+                # the spec does not say whether START_PENDING still shows in i and i+1
+                mask &= ~STATUS_START_PENDING
+            # idle is the first idle cycle at or after a, and nothing enters the
+            # chain before the start pulse, so it stays busy up to i once i > a
+            settled = end + INGRESS_TAIL + 9
+            if settled <= access < idle and idle > a:
+                mask |= STATUS_INGRESS_RUNNING | STATUS_CHAIN_BUSY
+                value |= STATUS_CHAIN_BUSY
+            elif access == idle:
+                mask |= STATUS_INGRESS_RUNNING | STATUS_CHAIN_BUSY
+        return value, mask
 
     def model_read(access, field):
         """Expected value and mask of a read in access cycle access."""
@@ -379,20 +492,27 @@ def plan(case, sizes):
             return regs.compose_shadow(name, shadow), 0xFFFFFFFF
         if field == 'irq':
             return irq_bits(access), IRQ_MODEL_MASK
-        if checker.events_near(access, 4):
+        near_pps = checker.events_near(access, 4)
+        if near_pps and field != 'status':
             raise ValueError('read of %s in cycle %d meets a PPS decision' % (field, access))
         if field == 'pps_count':
             return checker.count_at(access), 0xFFFFFFFF
         if field == 'status':
             waiting = state['waiting']
-            armed = waiting is not None and waiting['access'] < access < waiting['beat']
+            armed = waiting is not None and 'held' not in waiting \
+                and waiting['access'] < access < waiting['beat']
             running = any(active(run, access) for run in all_runs())
             value = int(running) | (int(armed) << 2) | (int(checker.locked_at(access)) << 9)
             for commit in result.commits:
                 value |= commit.status_in(access, sizes)
             if late_arm_in(access):
                 value |= STATUS_LATE_ARM
-            return value, STATUS_MODEL_MASK
+            held_value, held_mask = held_status(access)
+            mask = STATUS_MODEL_MASK & ~STATUS_RUN_ACTIVE | held_mask
+            if near_pps:
+                mask &= ~STATUS_PPS_LOCKED
+            return value | held_value, mask
+
         found = checker.last_accepted(access)
         if found is None:
             # nothing latched since reset
@@ -441,12 +561,16 @@ def plan(case, sizes):
     for access, entry in scheduled:
         waiting = state['waiting']
         # a STOP in the cycle of the edge that would start the run wins
-        stop_first = waiting is not None and access == waiting['beat'] \
-            and entry[1] == 'W' and 'E' not in entry[4:] \
+        is_stop = entry[1] == 'W' and 'E' not in entry[4:] \
             and ('stop',) in regs.decode(entry[2], entry[3])
+        stop_first = waiting is not None and access == waiting['beat'] and is_stop
+        if waiting is not None and 'held' in waiting and is_stop \
+                and waiting['beat'] - 1 <= access <= waiting['beat']:
+            raise Unsure('STOP in cycle %d meets the start pulse of a held START in cycle %d'
+                         % (access, waiting['beat']))
         if waiting is not None and access >= waiting['beat'] and not stop_first:
             state['waiting'] = None
-            begin_run(waiting['access'], waiting['beat'])
+            begin_run(waiting['access'], waiting['beat'], waiting.get('how'))
         while reset_queue and reset_queue[0][0] < access:
             cycle, _ = reset_queue.pop(0)
             running = state['running']
@@ -475,7 +599,13 @@ def plan(case, sizes):
             result.align_changes.append((cycle, 0))
             result.events.append(('reset', cycle))
         if entry[1] == 'R' and isinstance(entry[3], tuple):
-            value, mask = model_read(access, entry[3][1])
+            try:
+                value, mask = model_read(access, entry[3][1])
+            except Unsure:
+                # a first pass that only observes a held start checks nothing here
+                if not any(held['how'] == 'provisional' for held in result.held):
+                    raise
+                value, mask = 0, 0
             entry = (entry[0], 'R', entry[2], value, mask & entry[4]) + tuple(entry[5:])
         if entry[1] != 'W':
             timeline.append(entry)
@@ -532,10 +662,28 @@ def plan(case, sizes):
                                      'only the PPS counters' % access)
                 result.stats_clears.append(access)
             elif kind == 'start':
-                if running is not None or state['waiting'] is not None:
+                if (running is not None and running.get('end_beat') is None) \
+                        or state['waiting'] is not None:
                     result.events.append(('start refused', access))
                     continue
-                begin_run(access, access + regs.START_LATENCY)
+                end = running['end_beat'] if running is not None else None
+                spectra = running['spectra'] if running is not None else 0
+                beat, how = drain_start(access, end, sizes, observed, len(all_runs()), spectra)
+                if how is None:
+                    begin_run(access, beat)
+                    continue
+                # held until the chain is idle
+                window = drain_window(access, end, sizes, spectra)
+                held = {'access': access, 'beat': beat, 'end': end, 'how': how,
+                        'high': window[1]}
+                result.held.append(held)
+                state['waiting'] = {'access': access, 'beat': beat, 'held': held, 'how': how}
+                if how == 'observed' and beat - 1 > access:
+                    # busy at the access, so beat-1 is the first idle cycle after the run
+                    for commit in result.commits:
+                        if commit.run is running and commit.take is not None:
+                            commit.idle = beat - 1
+                result.events.append(('start held', access, beat, how))
             elif kind == 'start_pps':
                 # stopped means no run active, so a run may still drain
                 if (running is not None and running.get('end_beat') is None) \
@@ -551,7 +699,11 @@ def plan(case, sizes):
                 result.events.append(('start on PPS armed', access, beat))
             elif kind == 'stop':
                 if state['waiting'] is not None:
-                    result.events.append(('start on PPS cancelled', access))
+                    if 'held' in state['waiting']:
+                        state['waiting']['held']['cancel'] = access
+                        result.events.append(('held start cancelled', access))
+                    else:
+                        result.events.append(('start on PPS cancelled', access))
                     state['waiting'] = None
                 # an untaken commit is cancelled, and a take in the STOP's cycle wins
                 commit = state['commit']
@@ -624,7 +776,7 @@ def plan(case, sizes):
                     result.events.append(('arm', access, a, 'late'))
     waiting = state['waiting']
     if waiting is not None:
-        begin_run(waiting['access'], waiting['beat'])
+        begin_run(waiting['access'], waiting['beat'], waiting.get('how'))
     running = state['running']
     if running is not None and running.get('end_beat') is None:
         last = (cycles - running['start']) // frame - 1

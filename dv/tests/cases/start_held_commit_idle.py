@@ -1,0 +1,29 @@
+# A commit armed for spectrum 0 is taken at the start of a run that is stopped
+# in its PFB warm-up, so spectrum 3 never reaches the filterbank and the commit
+# completes in the first cycle in which the chain is idle. A START written
+# before that is held, and its start pulse comes in the cycle after that same
+# idle cycle. The model takes the start from the PPS count and sample offset in
+# the headers of the new run's first records, because the specification times
+# it from internal signals only, and then expects COMMIT_DONE on the irq pin,
+# in IRQ_STATUS and in STATUS in exactly the cycle before that start.
+def scenario(p):
+    p.size(10)
+    p.seed(166)
+    p.noise(rms=20)
+    p.fb_table(gain=90)
+    p.configure(0, integ_length=64, sk_m=16, fb_enable=1, fb_time_sum=1, fb_shift=12)
+    p.write(10, 'IRQ_ENABLE', 0x04)
+    frame = p.frame_cycles
+
+    p.arm(20, 0, stokes_shift=18, fb_time_sum=2)
+    p.read(40, 'STATUS')
+    p.start(100)
+    p.at_spectrum(1, 20, 'stop')
+    p.at_spectrum(1, 30, 'W', 'CONTROL', 0x1)
+    p.at_spectrum(1, 50, 'R', 'STATUS')
+    for offset in range(2 * frame, 10 * frame, 2):
+        p.at_spectrum(0, offset, 'R', 'STATUS' if offset % 4 else 'IRQ_STATUS')
+    p.at_spectrum(150, 40, 'stop', run=1)
+    p.at_spectrum(160, 0, 'R', 'CONFIG_COUNT', run=1)
+    p.run(100 + 320 * frame)
+    return p.build()

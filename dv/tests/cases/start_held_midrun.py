@@ -1,0 +1,41 @@
+# A START written just after a STOP in mid-run is held while the chain drains.
+# The specification times the start pulse from the first cycle in which the
+# internal chain_busy and ingress_ctrl_running are both low, which no pin shows
+# exactly. The model therefore takes the start from the PPS count and sample
+# offset in the headers of the new run's first records (PPS runs through the
+# case), checks that the first idle cycle lies after the last frame of the old
+# run has passed the filterbank input and within the model's drain limit, and
+# then checks every record, STATUS read and PSLVERR exactly. STATUS is polled
+# every second cycle through the drain, so CHAIN_BUSY must fall exactly in the
+# cycle before the observed start.
+def scenario(p):
+    p.size(10)
+    p.seed(161)
+    p.noise(rms=20)
+    p.fb_table(gain=90)
+    p.configure(0, integ_length=64, sk_m=16, fb_enable=1, fb_time_sum=1, fb_shift=12)
+    p.start(100)
+    frame = p.frame_cycles
+
+    # the run ends after spectrum 200, between two ring 0 dumps
+    p.at_spectrum(200, 30, 'stop')
+    p.at_spectrum(200, 40, 'W', 'CONTROL', 0x1)
+    p.at_spectrum(200, 60, 'R', 'STATUS')
+
+    # a START or START_PPS while one is held is refused
+    p.at_spectrum(201, 20, 'W', 'CONTROL', 0x1, error=True)
+    p.at_spectrum(201, 30, 'W', 'CONTROL', 0x2, error=True)
+    p.at_spectrum(201, 40, 'W', 'CONTROL', 0x101, error=True)
+    p.at_spectrum(201, 60, 'R', 'STATUS')
+
+    # STATUS through the drain, back to back from before the earliest idle cycle
+    for offset in range(100, 300, 20):
+        p.at_spectrum(201, offset, 'R', 'STATUS')
+    for offset in range(300, 9 * frame, 2):
+        p.at_spectrum(201, offset, 'R', 'STATUS')
+
+    # the new run, placed from its own start
+    p.at_spectrum(40, 0, 'R', 'STATUS', run=1)
+    p.at_spectrum(260, 40, 'stop', run=1)
+    p.run(100 + 490 * frame)
+    return p.build()

@@ -1,0 +1,25 @@
+# A START held while the AXI slave holds AWREADY and WREADY low across the
+# whole drain, so the old run's last records wait in the DMA when the chain
+# itself has drained. The start is taken from the PPS count and sample offset
+# in the headers of the new run's first records, because the specification
+# times it from internal signals only, and the model checks it against the
+# drain window. The records near the stall may be dropped, the rest must match.
+def scenario(p):
+    p.size(10)
+    p.seed(165)
+    p.noise(rms=20)
+    p.fb_table(gain=90)
+    p.configure(0, integ_length=64, sk_m=16, fb_enable=1, fb_time_sum=1, fb_shift=12)
+    p.start(100)
+    frame = p.frame_cycles
+
+    p.at_spectrum(200, 30, 'stop')
+    p.at_spectrum(200, 40, 'W', 'CONTROL', 0x1)
+    p.axi_stall(199, 0, 10 * frame)
+    for offset in range(60, 300, 20):
+        p.at_spectrum(200, offset, 'R', 'STATUS')
+    for offset in range(128 + 300, 9 * frame, 2):
+        p.at_spectrum(200, offset, 'R', 'STATUS')
+    p.at_spectrum(260, 40, 'stop', run=1)
+    p.run(100 + 490 * frame)
+    return p.build()

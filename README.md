@@ -177,9 +177,10 @@ because the layout sign-off of `make pnr` covers only part of the design.
   are written.
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
-- The specification fixes the drain time of the chain after a STOP and the
-  cycle in which the filterbank shows a new configuration count only through
-  internal signals, so the top-level tests check a START while draining not
-  at all and the COMMIT_DONE cycle within a window.
+- The specification bounds the drain of the chain after a STOP only from
+  below, and only through internal signals. The top-level cases with a START
+  held while the chain drains take the start cycle from the record headers of
+  the new run and check it against a window whose upper end, eight frames
+  after the old run's last pin beat, is the model's reading.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
