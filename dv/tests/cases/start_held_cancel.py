@@ -1,10 +1,3 @@
-# A STOP while a START is held cancels it. The cancelled START must never
-# start a run, so the next run carries the config count after the first run's
-# and no record of a run in between. A second START while the chain still
-# drains is held again, and its start is taken from the PPS count and sample
-# offset in its first record headers, because the specification times it from
-# internal signals only. The model checks it against the drain window and then
-# checks every record and STATUS read exactly.
 def scenario(p):
     p.size(10)
     p.seed(163)
@@ -17,12 +10,18 @@ def scenario(p):
     p.at_spectrum(150, 10, 'stop')
     p.at_spectrum(150, 20, 'W', 'CONTROL', 0x1)
     p.at_spectrum(150, 40, 'R', 'STATUS')
-    # STOP while the START is held: never refused, and STATUS bits 0 to 2 clear
+
+    # A STOP while the START is held is never refused and cancels it, so STATUS
+    # bits 0 to 2 clear. A run started anyway would carry a config count of its
+    # own and fail every record after it.
     p.at_spectrum(151, 40, 'stop')
     p.at_spectrum(151, 44, 'R', 'STATUS')
     p.at_spectrum(151, 48, 'R', 'STATUS', 0, 0x7)
 
-    # held again, still draining
+    # Held again while the chain still drains. The model takes this start from
+    # the PPS count and sample offset in the headers of the new run's first
+    # records, because the specification times it from internal signals only,
+    # checks it against the drain window and expects the rest exactly.
     p.at_spectrum(151, 120, 'W', 'CONTROL', 0x1)
     for offset in range(140, 300, 20):
         p.at_spectrum(151, offset, 'R', 'STATUS')

@@ -1,11 +1,3 @@
-# A commit armed for spectrum 0 is taken at the start of a run that is stopped
-# in its PFB warm-up, so spectrum 3 never reaches the filterbank and the commit
-# completes in the first cycle in which the chain is idle. A START written
-# before that is held, and its start pulse comes in the cycle after that same
-# idle cycle. The model takes the start from the PPS count and sample offset in
-# the headers of the new run's first records, because the specification times
-# it from internal signals only, and then expects COMMIT_DONE on the irq pin,
-# in IRQ_STATUS and in STATUS in exactly the cycle before that start.
 def scenario(p):
     p.size(10)
     p.seed(166)
@@ -15,6 +7,14 @@ def scenario(p):
     p.write(10, 'IRQ_ENABLE', 0x04)
     frame = p.frame_cycles
 
+    # A commit armed for spectrum 0 is taken at the start of a run that stops
+    # in its PFB warm-up. Spectrum 3 never reaches the filterbank, so the commit
+    # completes in the first cycle in which the chain is idle, and a START
+    # written before that cycle is held and starts in the cycle after it. The
+    # model takes that start from the PPS count and sample offset in the headers
+    # of the new run's first records, because the specification times it from
+    # internal signals only, and then expects COMMIT_DONE on the irq pin, in
+    # IRQ_STATUS and in STATUS from the start pulse cycle on.
     p.arm(20, 0, stokes_shift=18, fb_time_sum=2)
     p.read(40, 'STATUS')
     p.start(100)

@@ -1,13 +1,3 @@
-# A STOP in the middle of a ring 0 dump, with a START four cycles after it and
-# an ARM for the next run while the START is held. The start cycle is taken
-# from the PPS count and sample offset in the headers of the new run's first
-# records, because the specification times it from internal signals only, and
-# the model checks it against the drain window. Everything else is exact:
-# the aborted dump is dropped, the new run holds no stale data, and the commit
-# taken in the new run completes in the cycle in which CONFIG_COUNT first shows
-# the new filterbank count. The model gives that cycle from the filterbank's
-# load on the restart frame_start, and the reads polled around it and the irq
-# pin must all agree with it.
 def scenario(p):
     p.size(10)
     p.seed(162)
@@ -19,10 +9,17 @@ def scenario(p):
     p.start(100)
     frame = p.frame_cycles
 
-    # record 1 dumps from spectrum 147 to 207, so the stop at 170 ends it open
+    # Record 1 dumps from spectrum 147 to 207, so the stop at 170 ends it open
+    # and it is dropped. The START four cycles later is held, and the model
+    # takes its start from the PPS count and sample offset in the headers of
+    # the new run's first records, because the specification times it from
+    # internal signals only. It checks the start against the drain window and
+    # expects everything else exactly, so the new run must hold no stale data.
     p.at_spectrum(170, 60, 'stop')
     p.at_spectrum(170, 64, 'W', 'CONTROL', 0x1)
     p.at_spectrum(170, 100, 'R', 'STATUS')
+
+    # an ARM while the START is held is taken in the new run
     p.at_spectrum(171, 40, 'arm', 30, stokes_shift=18, integ_length=128, sk_m=32, fb_time_sum=3)
     p.at_spectrum(171, 60, 'R', 'STATUS')
     p.at_spectrum(171, 80, 'R', 'COMMIT_SPECTRUM_LO')

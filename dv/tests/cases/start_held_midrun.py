@@ -1,13 +1,3 @@
-# A START written just after a STOP in mid-run is held while the chain drains.
-# The specification times the start pulse from the first cycle in which the
-# internal chain_busy and ingress_ctrl_running are both low, which no pin shows
-# exactly. The model therefore takes the start from the PPS count and sample
-# offset in the headers of the new run's first records (PPS runs through the
-# case), checks that the first idle cycle lies after the last frame of the old
-# run has passed the filterbank input and within the model's drain limit, and
-# then checks every record, STATUS read and PSLVERR exactly. STATUS is polled
-# every second cycle through the drain, so CHAIN_BUSY must fall exactly in the
-# cycle before the observed start.
 def scenario(p):
     p.size(10)
     p.seed(161)
@@ -17,7 +7,15 @@ def scenario(p):
     p.start(100)
     frame = p.frame_cycles
 
-    # the run ends after spectrum 200, between two ring 0 dumps
+    # The run ends after spectrum 200, between two ring 0 dumps, and the START
+    # ten cycles after the STOP is held while the chain drains. Its start pulse
+    # comes in the cycle after the first cycle in which chain_busy and
+    # ingress_ctrl_running are both low, and no pin shows that cycle exactly,
+    # so the model takes the start from the PPS count and sample offset in the
+    # headers of the new run's first records (PPS runs through the case). It
+    # checks that the first idle cycle comes after the old run's last beat has
+    # passed the filterbank input and within its own drain limit, and then
+    # checks every record, STATUS read and PSLVERR exactly.
     p.at_spectrum(200, 30, 'stop')
     p.at_spectrum(200, 40, 'W', 'CONTROL', 0x1)
     p.at_spectrum(200, 60, 'R', 'STATUS')
@@ -28,7 +26,9 @@ def scenario(p):
     p.at_spectrum(201, 40, 'W', 'CONTROL', 0x101, error=True)
     p.at_spectrum(201, 60, 'R', 'STATUS')
 
-    # STATUS through the drain, back to back from before the earliest idle cycle
+    # STATUS through the drain, every second cycle from before the earliest
+    # idle cycle, so CHAIN_BUSY must read 1 up to the cycle before the idle
+    # cycle and RUN_ACTIVE must rise with the observed start
     for offset in range(100, 300, 20):
         p.at_spectrum(201, offset, 'R', 'STATUS')
     for offset in range(300, 9 * frame, 2):

@@ -1,9 +1,3 @@
-# A START held while the AXI slave holds AWREADY and WREADY low across the
-# whole drain, so the old run's last records wait in the DMA when the chain
-# itself has drained. The start is taken from the PPS count and sample offset
-# in the headers of the new run's first records, because the specification
-# times it from internal signals only, and the model checks it against the
-# drain window. The records near the stall may be dropped, the rest must match.
 def scenario(p):
     p.size(10)
     p.seed(165)
@@ -13,6 +7,12 @@ def scenario(p):
     p.start(100)
     frame = p.frame_cycles
 
+    # AWREADY and WREADY stay low across the whole drain, so the old run's last
+    # records wait in the DMA while the START is held. The model takes the start
+    # from the PPS count and sample offset in the headers of the new run's first
+    # records, because the specification times it from internal signals only,
+    # and checks it against the drain window. Records near the stall may be
+    # dropped, and every other record must match.
     p.at_spectrum(200, 30, 'stop')
     p.at_spectrum(200, 40, 'W', 'CONTROL', 0x1)
     p.axi_stall(199, 0, 10 * frame)

@@ -1,8 +1,3 @@
-# START_PPS while the chain drains, with records on both rings. The accepted
-# edge that comes while the last frames are still on their way to the SK unit
-# finds the chain busy and is skipped, and the next accepted edge starts the
-# run, so every cycle here is fixed by the specification and checked exactly.
-# While PPS_START_ARMED is set, START and START_PPS are refused.
 def scenario(p):
     p.size(10)
     p.seed(164)
@@ -18,12 +13,17 @@ def scenario(p):
     p.write(140, 'IRQ_ENABLE', 0x40)
     frame = p.frame_cycles
 
-    # The first run ends 100 cycles before the pin of edges[9] rises.
+    # The first run ends 100 cycles before the pin of edges[9] rises, so that
+    # edge comes while the last frames are still on their way to the SK unit
+    # and finds the chain busy. It is skipped and edges[10] starts the run.
+    # Every cycle here is fixed by the specification and checked exactly.
     first = edges[9] - 100 - 60 * frame
     p.start(first)
     p.at_spectrum(59, 40, 'stop')
     p.at_spectrum(59, 60, 'W', 'CONTROL', 0x2)
     p.at_spectrum(59, 80, 'R', 'STATUS')
+
+    # START and START_PPS are refused while PPS_START_ARMED is set
     p.at_spectrum(59, 90, 'W', 'CONTROL', 0x1, error=True)
     p.at_spectrum(59, 100, 'W', 'CONTROL', 0x2, error=True)
     p.at_spectrum(59, 110, 'R', 'STATUS')
