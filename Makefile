@@ -37,7 +37,8 @@ PNR_PIECES ?= kfs_ctrl:10 kfs_ingress:10 kfs_integrator:10 kfs_filterbank:10 kfs
   kfs_fft_sdf_stage:10:STAGE=3 kfs_fft_sdf_stage:10:STAGE=4 kfs_fft_sdf_stage:10:STAGE=5 \
   kfs_fft_sdf_stage:10:STAGE=6 kfs_fft_cmul:10 kfs_twiddle:10 kfs_fft_cross:10 \
   kfs_dma_ring:13:RING=0 kfs_dma_ring:10:RING=1,BEAT_W=128 kfs_dma_axi_write:10 \
-  kfs_stokes:10 kfs_sk:10 kfs_pfb:10
+  kfs_stokes:10 kfs_sk_control:10 kfs_sk_channel:10 kfs_sk_eval:10 kfs_sk_schedule:10 \
+  kfs_pfb:10
 pnr:
 	status=0; for piece in $(PNR_PIECES); do \
 	  syn/pnr.sh $$(tr ':,' '  ' <<< "$$piece") || status=1; done; exit $$status

@@ -64,10 +64,14 @@ tap cells of placement.
      - 10
      - 84,913
      - whole unit, one module
-   * - ``kfs_sk``
+   * - ``kfs_sk_control``
      - 10
-     - 114,715
-     - whole unit
+     - 18,720
+     - one in ``kfs_sk``, SK RAM in macros
+   * - ``kfs_sk_channel``
+     - 10
+     - 7,404
+     - four in ``kfs_sk``, no size parameter
    * - ``kfs_sk_eval``
      - 10
      - 7,839
@@ -149,16 +153,19 @@ The choices follow from these counts.
   keeps its FIFO banks in flops up to ``LOG2_POINTS`` = 12, so it is laid out
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
   every size up to 14 and is in macros at 10.
+- ``kfs_sk`` is laid out by submodule, because the whole unit has about
+  114,000 cells. It only connects its control module, four channel
+  datapaths, eight kurtosis evaluators and the block schedule, and each of
+  these is a piece.
 - ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
-  modules with nothing to split. The own logic of ``kfs_sk``, its count less
-  those of its eight kurtosis evaluators and the block schedule, is about
-  42,000 cells. These
-  three go whole, and they need a machine with more memory than ours.
+  modules with nothing to split. These two go whole, and they need a machine
+  with more memory than ours.
 
 What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
 ``kfs_fft_lane_rotator`` around their submodules (input and output registers,
 the tag queue, twiddle indices, the frame position of each rotator and the
-lane 0 delay), and the top level of ``kfs_dma``. ``PNR_PIECES`` in the
+lane 0 delay), and the top level of ``kfs_dma``. The top level of ``kfs_sk``
+has no logic, so its pieces leave nothing out. ``PNR_PIECES`` in the
 Makefile lists every piece.
 
 Running
@@ -283,8 +290,9 @@ finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ingress``
 included. The one run of ``kfs_ingress`` (old constraint file)
 was stopped in detailed routing by the machine running out of memory, at
-11 GB, beside other layout and simulation jobs. ``kfs_stokes``, ``kfs_pfb``
-and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
+11 GB, beside other layout and simulation jobs. ``kfs_stokes`` and
+``kfs_pfb`` (85,000 and 89,000 cells) and the 42,000 to 45,000-cell
 pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
-memory of this machine next to other work. The first three need a split of
-their own logic in the RTL, or a larger machine.
+memory of this machine next to other work. The first two need a split of
+their own logic in the RTL, or a larger machine. The ``kfs_sk`` pieces have
+not been laid out.

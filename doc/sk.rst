@@ -16,6 +16,28 @@ channels 4b to 4b+3, channel 4b+i in element i of ``stokes_sk_data``. Channel
 block c is beats c.N/128 to (c+1).N/128 - 1, and we call these beats the pass
 of block c.
 
+Structure
+---------
+
+``kfs_sk`` has no logic of its own. It connects these submodules:
+
+=====================  =========  ==========================================================
+Module                 Instances  Contents
+=====================  =========  ==========================================================
+``kfs_sk_control``     1          input frame delay and beat count, SK and mask RAMs with
+                                  their addressing, schedule pipeline, mask update, release
+                                  pass queue and the output registers
+``kfs_sk_schedule``    1          channel-block phase counters, restart and stop
+``kfs_sk_channel``     4          one channel of the beat: S2 terms, Stokes I, old word
+                                  pipeline and sub-sum update
+``kfs_sk_eval``        8          kurtosis test of one channel and polarization
+=====================  =========  ==========================================================
+
+Every signal between them leaves a register, so each submodule can be laid
+out on its own. For this reason the stage 1 beat number that the schedule
+reads is a register in ``kfs_sk_control`` rather than an increment of the
+previous beat.
+
 Ports
 -----
 
@@ -273,12 +295,13 @@ restart discards, and the new run overwrites every sum at its SK block start.
 Checker
 -------
 
-``kfs_sk_checker`` is bound in the testbench and asserts that every spectrum
-reaches each channel block exactly once and in order within a run (per block,
-spectrum numbers of consecutive passes differ by 1), that passes come in block
-order with N/128 beats each, that release passes are whole, in block order
-and never overlap, that a read and a write of the same RAM never meet within
-a run, and that the pass queue never overflows.
+``kfs_sk_checker`` is bound to ``kfs_sk_control`` in the testbench and
+asserts that every spectrum reaches each channel block exactly once and in
+order within a run (per block, spectrum numbers of consecutive passes differ
+by 1), that passes come in block order with N/128 beats each, that release
+passes are whole, in block order and never overlap, that a read and a write of
+the same RAM never meet within a run, and that the pass queue never
+overflows.
 
 Tests
 -----

@@ -24,6 +24,8 @@ rtl/fft/kfs_twiddle_table.sv
 rtl/separate/kfs_separate.sv
 rtl/stokes/kfs_stokes.sv
 rtl/sk/kfs_sk.sv
+rtl/sk/kfs_sk_channel.sv
+rtl/sk/kfs_sk_control.sv
 rtl/sk/kfs_sk_eval.sv
 rtl/sk/kfs_sk_schedule.sv
 rtl/integrator/kfs_integrator.sv

@@ -54,7 +54,7 @@
 
 // Checkers that watch pipeline registers under their own names
 `ifdef KFS_CHECKER_SK_SIZED
-bind kfs_sk kfs_sk_checker #(
+bind kfs_sk_control kfs_sk_checker #(
     .LOG2_POINTS(LOG2_POINTS)
 ) u_sk_checker (
     .clk         (clk),

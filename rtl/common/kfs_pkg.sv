@@ -176,6 +176,20 @@ package kfs_pkg;
     logic                           stop;
   } kfs_sk_ctrl_t;
 
+  // Block sub-sums of one channel in the SK RAM word
+  typedef struct packed {
+    logic [SK_SUM_W-1:0]        xx;
+    logic [SK_SUM_W-1:0]        yy;
+    logic signed [SK_SUM_W-1:0] xy_re;
+    logic signed [SK_SUM_W-1:0] xy_im;
+  } kfs_sk_sums_t;
+
+  typedef struct packed {
+    kfs_sk_sums_t       sums;
+    logic [SK_S2_W-1:0] s2_x;
+    logic [SK_S2_W-1:0] s2_y;
+  } kfs_sk_word_t;  // 152 bits, the mask bit sits in its own RAM
+
   // Release pass description, queued from the schedule to the output
   typedef struct packed {
     logic                      integ_first;

@@ -12,7 +12,8 @@ verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
   --x-assign unique --x-initial unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
   -GLOG2_POINTS=10 --top-module tb_sk_integrator -Mdir "$build/obj" -o sim \
   "$root/rtl/common/kfs_pkg.sv" "$root/rtl/common/kfs_ram_sp.sv" "$root/rtl/common/kfs_ram_read_mux.sv" \
-  "$root/rtl/sk/kfs_sk_eval.sv" "$root/rtl/sk/kfs_sk_schedule.sv" "$root/rtl/sk/kfs_sk.sv" \
+  "$root/rtl/sk/kfs_sk_eval.sv" "$root/rtl/sk/kfs_sk_schedule.sv" \
+  "$root/rtl/sk/kfs_sk_channel.sv" "$root/rtl/sk/kfs_sk_control.sv" "$root/rtl/sk/kfs_sk.sv" \
   "$root/rtl/integrator/kfs_integrator.sv" \
   "$root/rtl/sk/kfs_sk_checker.sv" "$root/rtl/integrator/kfs_integrator_checker.sv" \
   "$here/tb_sk_integrator.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo FAIL; exit 1; }

@@ -59,7 +59,7 @@ module tb_sk_integrator
   );
 
   // CHECKERS
-  bind kfs_sk kfs_sk_checker #(
+  bind kfs_sk_control kfs_sk_checker #(
       .LOG2_POINTS(LOG2_POINTS)
   ) u_sk_checker (
       .clk         (clk),
