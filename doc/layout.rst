@@ -154,9 +154,9 @@ The choices follow from these counts.
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
   every size up to 14 and is in macros at 10.
 - ``kfs_sk`` is laid out by submodule, because the whole unit has about
-  114,000 cells. It only connects its control module, four channel
+  115,000 cells. It only connects its control module, four channel
   datapaths, eight kurtosis evaluators and the block schedule, and each of
-  these is a piece.
+  these is a piece. The pieces add up to about 121,000 cells at 10.
 - ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
   modules with nothing to split. These two go whole, and they need a machine
   with more memory than ours.
