@@ -73,10 +73,14 @@ tap cells of placement.
      - 10
      - 1,626
      - one in ``kfs_stokes``, no size parameter
-   * - ``kfs_sk``
+   * - ``kfs_sk_control``
      - 10
-     - 114,715
-     - whole unit
+     - 18,720
+     - one in ``kfs_sk``, SK RAM in macros
+   * - ``kfs_sk_channel``
+     - 10
+     - 7,404
+     - four in ``kfs_sk``, no size parameter
    * - ``kfs_sk_eval``
      - 10
      - 7,839
@@ -196,13 +200,14 @@ The choices follow from these counts.
 - ``kfs_pfb`` is laid out as its memory module and one FIR lane, because
   the eight lanes are alike. The memory module and eight lanes add up to
   90,153 cells, against 88,060 for the whole unit in one synthesis run.
-- The own logic of ``kfs_sk``, its count less those of its eight kurtosis
-  evaluators and the block schedule, is about 42,000 cells. It goes whole,
-  and it needs a machine with more memory than ours.
+- ``kfs_sk`` is laid out by submodule, because the whole unit has about
+  115,000 cells. It only connects its control module, four channel
+  datapaths, eight kurtosis evaluators and the block schedule, and each of
+  these is a piece. The pieces add up to about 121,000 cells at 10.
 
 What the pieces leave out: the top level of ``kfs_dma``, which has no logic
-of its own. The FFT pieces hold all of the FFT's logic, and ``kfs_stokes``
-and ``kfs_pfb`` have none outside their pieces. ``PNR_PIECES`` in the
+of its own. The FFT pieces hold all of the FFT's logic, and ``kfs_stokes``,
+``kfs_pfb`` and ``kfs_sk`` have none outside their pieces. ``PNR_PIECES`` in the
 Makefile lists every piece.
 
 Running
@@ -325,10 +330,8 @@ Not run
 constraint file (1,352 hold buffers), and its detailed routing had not
 finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ingress``
-and the two pieces of ``kfs_pfb`` included. The one run of ``kfs_ingress``
-(old constraint file) was stopped in detailed routing by the machine running
-out of memory, at 11 GB, beside other layout and simulation jobs. ``kfs_sk``
-(115,000 cells) and the 42,000 to 45,000-cell pieces
-(``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the memory
-of this machine next to other work. The first two need a split of their own
-logic in the RTL, or a larger machine.
+included. The one run of ``kfs_ingress`` (old constraint file)
+was stopped in detailed routing by the machine running out of memory, at
+11 GB, beside other layout and simulation jobs. The 42,000 to 45,000-cell
+pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
+memory of this machine next to other work.

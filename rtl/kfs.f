@@ -31,6 +31,8 @@ rtl/stokes/kfs_stokes_channel.sv
 rtl/stokes/kfs_stokes_frame.sv
 rtl/stokes/kfs_stokes.sv
 rtl/sk/kfs_sk.sv
+rtl/sk/kfs_sk_channel.sv
+rtl/sk/kfs_sk_control.sv
 rtl/sk/kfs_sk_eval.sv
 rtl/sk/kfs_sk_schedule.sv
 rtl/integrator/kfs_integrator.sv
