@@ -31,6 +31,15 @@ def write_records(path, records):
                 f.write('%032X\n' % int.from_bytes(data[beat:beat + 16], 'little'))
 
 
+def write_stats(path, stats):
+    with open(path, 'w') as f:
+        for name, value in stats.items():
+            if isinstance(value, tuple):
+                f.write('%s in %d %d\n' % (name, value[0], value[1]))
+            else:
+                f.write('%s = %d\n' % (name, value))
+
+
 def main():
     parser = argparse.ArgumentParser(description='Writes the stimulus and expected records of one scenario.')
     parser.add_argument('name')
@@ -67,19 +76,21 @@ def main():
         config['reset_cycles'] = ','.join(config['reset_cycles'])
     if host.get('axi_stall'):
         config['axi_stall'] = ','.join('%d:%d' % stall for stall in host['axi_stall'])
-    if host.get('axi_stray'):
-        config['axi_stray'] = ','.join('%d:%d' % stray for stray in host['axi_stray'])
+    if host.get('axi_fault'):
+        config['axi_fault'] = ','.join('%d:%s:%d' % (fault['request'], fault['kind'],
+                                                     fault['latest'])
+                                       for fault in host['axi_fault'])
     config.update(case.get('testbench', {}))
     with open(os.path.join(args.outdir, 'tb.cfg'), 'w') as f:
         f.write(''.join('%s=%s\n' % (key, value) for key, value in config.items()))
     write_records(os.path.join(args.outdir, 'expected_ring0.txt'), result.records[0])
     write_records(os.path.join(args.outdir, 'expected_ring1.txt'), result.records[1])
-    with open(os.path.join(args.outdir, 'expected_stats.txt'), 'w') as f:
-        for name, value in result.stats.items():
-            if isinstance(value, tuple):
-                f.write('%s in %d %d\n' % (name, value[0], value[1]))
-            else:
-                f.write('%s = %d\n' % (name, value))
+    write_stats(os.path.join(args.outdir, 'expected_stats.txt'), result.stats)
+    before = os.path.join(args.outdir, 'expected_stats_before_reset.txt')
+    if os.path.exists(before):
+        os.remove(before)
+    if result.stats_before_reset is not None:
+        write_stats(before, result.stats_before_reset)
     with open(os.path.join(args.outdir, 'expected_diode.txt'), 'w') as f:
         f.write('until %d\n' % result.cycles)
         f.write(''.join('%d %d %d %d\n' % item for item in result.diode))

@@ -283,6 +283,15 @@ package kfs_tb_pkg;
     logic [1:0]          resp;
   } kfs_axi_response_t;
 
+  typedef enum int {
+    FAULT_IDLE,   // no fault asked for
+    FAULT_DRAIN,  // AWREADY low until every accepted burst has its response
+    FAULT_GAP,    // seeded wait after the last response
+    FAULT_AW,     // one AW taken for the burst the fault meets
+    FAULT_ACT,    // the fault's own sequence
+    FAULT_SHOWN   // the fault's response presented, waiting for BREADY
+  } kfs_fault_phase_t;
+
   class kfs_axi_slave;
     virtual kfs_axi_if vif;
     kfs_tb_random rng;
@@ -320,23 +329,37 @@ package kfs_tb_pkg;
     bit reset_offer = 0;
     longint reset_offers = 0;
 
-    // Stray responses: from each requested cycle AWREADY is held low until every
-    // accepted burst has its response, then after a seeded wait one response is
-    // given while no burst is outstanding. The first BRESP is seeded and the
-    // later ones step through all four values. With stray_aw set
-    // AWREADY is high in that cycle, so an AW handshake can meet the response.
-    longint stray_at[$];
-    bit stray_aw[$];
-    int unsigned stray_next = 0;
-    int stray_wait = -1;  // cycles left before the response, -1 while draining
-    bit stray_busy = 0;  // AW held low for a stray
-    bit stray_presented = 0;
+    // Faults that break AXI4, one at a time from each requested cycle: AWREADY is
+    // held low until every accepted burst has its response, a seeded 16 to 47
+    // cycles pass, and then the fault's own sequence runs. Outside that sequence
+    // the slave keeps the AXI4 rules, also after the fault.
+    longint fault_at[$];  // slave cycle of each request
+    string fault_kind[$];
+    longint fault_latest[$];  // slave cycle by which the model expects it, -1 for none
+    int unsigned fault_next = 0;
+    kfs_fault_phase_t fault_phase = FAULT_IDLE;
+    int fault_wait = 0;
+    longint fault_burst = -1;  // accepted index of the burst the fault meets
+    int unsigned fault_beats = 0;  // beats taken before a response before WLAST
+    bit fault_own_b = 0;  // the presented response is the fault's own
+    bit fault_early = 0;  // that response is the burst's own, given too early
+    bit fault_in_queue = 0;  // the next queued response carries EXOKAY or a BID
     logic [1:0] stray_resp;
     int unsigned stray_resp_base;  // seeded, each later stray takes the next BRESP
-    longint strays_sent = 0;
-    longint stray_cycles[$];  // cycle of each stray handshake
-    longint strays_with_aw = 0;
-    longint error_responses = 0;  // SLVERR bursts and strays handed over
+    int unsigned strays_begun = 0;
+    longint faults_given = 0;
+    longint fault_cycles[$];  // cycle of each fault handshake
+    longint faults_with_aw = 0;
+    longint accepted_count = 0;  // AW handshakes, so the index of the next burst
+    bit answered[longint];  // bursts whose own response was the fault
+
+    // The first fault halts the block until reset. From the cycle after it no new
+    // AW may be presented and no response counts.
+    bit halted = 0;
+    longint halt_cycle = -1;
+    longint error_responses = 0;  // legal SLVERR and DECERR before a halt, and each halt
+    longint event_due[$];  // cycle of the error event each of them must give
+    longint late_faults = 0;
 
     function new(virtual kfs_axi_if axi_vif, bit [63:0] seed);
       vif = axi_vif;
@@ -352,9 +375,22 @@ package kfs_tb_pkg;
       aw_stalled = 0;
       w_stalled = 0;
       b_presented = 0;
-      stray_busy = 0;
-      stray_wait = -1;
-      stray_presented = 0;
+      // bursts still queued are abandoned, so the accepted and retired counts meet again
+      answered.delete();
+      accepted_count = burst_count;
+      if (fault_phase != FAULT_IDLE) begin
+        tb_error($sformatf(
+                 "AXI fault %s asked for in slave cycle %0d still open at reset",
+                 fault_kind[fault_next],
+                 fault_at[fault_next]
+                 ));
+        fault_next++;
+      end
+      fault_phase = FAULT_IDLE;
+      fault_own_b = 0;
+      fault_in_queue = 0;
+      halted = 0;
+      event_due.delete();
     endfunction
 
     function bit in_window(longint address, longint bytes);
@@ -406,6 +442,11 @@ package kfs_tb_pkg;
                      ));
           if (!error_burst) memory[(burst.address>>4)+i] = beat.data;
         end
+        if (answered.exists(burst_count)) begin
+          answered.delete(burst_count);
+          burst_count++;
+          continue;
+        end
         response.due = cycle + 1 + longint'(min_latency) + rng.below(max_latency - min_latency + 1);
         if (response.due <= last_due) response.due = last_due + 1;
         last_due = response.due;
@@ -419,6 +460,94 @@ package kfs_tb_pkg;
         responses.push_back(response);
         burst_count++;
       end
+    endfunction
+
+    function bit kind_is(string name);
+      return fault_phase != FAULT_IDLE && fault_kind[fault_next] == name;
+    endfunction
+
+    function void show_fault(logic [1:0] resp, bit early);
+      b_presented = 1;
+      fault_own_b = 1;
+      fault_early = early;
+      fault_phase = FAULT_SHOWN;
+      vif.bvalid  = 1;
+      vif.bid     = '0;
+      vif.bresp   = resp;
+    endfunction
+
+    // Ready and response overrides of the fault sequence, after the random draw
+    function void drive_fault();
+      string kind;
+      if (fault_phase == FAULT_IDLE && fault_next < fault_at.size()
+          && fault_at[fault_next] <= cycle)
+        fault_phase = FAULT_DRAIN;
+      if (fault_phase == FAULT_IDLE) return;
+      kind = fault_kind[fault_next];
+      if (fault_phase == FAULT_DRAIN) begin
+        vif.awready = 0;
+        if (!b_presented && outstanding == 0 && bursts.size() == 0 && responses.size() == 0) begin
+          fault_wait  = 16 + int'(rng.below(32));
+          fault_phase = FAULT_GAP;
+        end
+        return;
+      end
+      if (fault_phase == FAULT_GAP) begin
+        vif.awready = 0;
+        if (fault_wait > 0) begin
+          fault_wait--;
+          return;
+        end
+        fault_phase = kind inside {"wlast_cycle", "before_wlast", "duplicate_busy"} ?
+            FAULT_AW : FAULT_ACT;
+        fault_burst = accepted_count;
+      end
+      if (fault_phase == FAULT_AW) return;  // one AW at the drawn ready, then FAULT_ACT
+      if (fault_phase != FAULT_ACT || b_presented) begin
+        if (fault_phase == FAULT_SHOWN || kind inside {"wlast_cycle", "before_wlast",
+                                                        "duplicate_busy", "aw_cycle"})
+          vif.awready = 0;
+        return;
+      end
+
+      case (kind)
+        "stray", "duplicate_idle", "stray_aw": begin
+          vif.awready = kind == "stray_aw";
+          if (kind == "duplicate_idle") begin
+            show_fault(2'b00, 0);
+          end else begin
+            if (strays_begun == 0) stray_resp_base = rng.below(4);
+            stray_resp = 2'((stray_resp_base + strays_begun) % 4);
+            strays_begun++;
+            show_fault(stray_resp, 0);
+          end
+        end
+        "aw_cycle": begin
+          // AWVALID comes from the block's flops, so it is settled at the falling edge
+          vif.awready = vif.awvalid === 1'b1;
+          if (vif.awvalid === 1'b1) show_fault(2'b00, 1);
+        end
+        "wlast_cycle": begin
+          vif.awready = 0;
+          if (bursts.size() > 0 && beats.size() == int'(bursts[0].length)) begin
+            vif.wready = vif.wvalid === 1'b1;
+            if (vif.wvalid === 1'b1) show_fault(2'b00, 1);
+          end
+        end
+        "before_wlast": begin
+          vif.awready = 0;
+          if (beats.size() >= fault_beats) begin
+            vif.wready = 0;
+            show_fault(2'b00, 1);
+          end
+        end
+        "duplicate_busy": begin
+          vif.awready = 0;
+          vif.wready  = 0;
+          show_fault(2'b00, 0);
+        end
+        default: ;  // exokay and bid mark the next queued response
+      endcase
     endfunction
 
     task run();
@@ -440,34 +569,22 @@ package kfs_tb_pkg;
         end else begin
           vif.awready = !rng.chance(ready_low_percent) && !stalled;
           vif.wready  = !rng.chance(ready_low_percent) && !stalled;
-          if (!stray_busy && stray_next < stray_at.size() && stray_at[stray_next] <= cycle) begin
-            stray_busy = 1;
-            stray_wait = -1;
-          end
-          if (stray_busy && !b_presented && stray_wait < 0 && outstanding == 0
-              && bursts.size() == 0 && responses.size() == 0)
-            stray_wait = 16 + int'(rng.below(32));
-          if (stray_busy) vif.awready = 0;
-          if (stray_busy && !b_presented && stray_wait == 0) begin
-            b_presented = 1;
-            stray_presented = 1;
-            if (stray_next == 0) stray_resp_base = rng.below(4);
-            stray_resp = 2'((stray_resp_base + stray_next) % 4);
-            vif.bvalid = 1;
-            vif.bid = '0;
-            vif.bresp = stray_resp;
-            vif.awready = stray_aw[stray_next];
-          end else if (stray_busy && stray_wait > 0) begin
-            stray_wait--;
-          end
-          if (stray_presented) begin
+          drive_fault();
+          if (b_presented) begin
             // held until taken
-          end else if (!b_presented && responses.size() > 0 && responses[0].due <= cycle) begin
+          end else if (responses.size() > 0 && responses[0].due <= cycle) begin
             b_presented = 1;
             vif.bvalid  = 1;
             vif.bid     = responses[0].id;
             vif.bresp   = responses[0].resp;
-          end else if (!b_presented) begin
+            if (fault_phase == FAULT_ACT) begin
+              // the first response after the gap carries the fault
+              fault_in_queue = 1;
+              fault_phase = FAULT_SHOWN;
+              if (fault_kind[fault_next] == "exokay") vif.bresp = 2'b01;
+              else vif.bid = AXI_ID_W'(1 + rng.below((1 << AXI_ID_W) - 1));
+            end
+          end else begin
             vif.bvalid = reset_offer;
             vif.bresp  = 2'b00;
           end
@@ -512,6 +629,13 @@ package kfs_tb_pkg;
       aw.id      = vif.awid;
       if (aw_stalled && (vif.awvalid !== 1'b1 || aw != aw_held))
         tb_error("AXI AW channel changed before AWREADY");
+      // a burst taken in the cycle of the protocol error may still be presented in the next
+      if (halted && cycle > halt_cycle + 1 && vif.awvalid === 1'b1 && !aw_stalled)
+        tb_error($sformatf(
+                 "AXI AWVALID raised in slave cycle %0d, after the protocol error of cycle %0d",
+                 cycle,
+                 halt_cycle
+                 ));
       if (vif.awvalid === 1'b1 && vif.awready) begin
         if (vif.awsize !== 3'd4) tb_error($sformatf("AXI AWSIZE %0d, not 16 bytes", vif.awsize));
         if (vif.awburst !== 2'b01) tb_error($sformatf("AXI AWBURST %0b, not INCR", vif.awburst));
@@ -521,6 +645,12 @@ package kfs_tb_pkg;
                    ));
         check_address(aw);
         bursts.push_back(aw);
+        if (fault_phase == FAULT_AW) begin
+          fault_burst = accepted_count;
+          fault_beats = rng.below(int'(aw.length) + 1);
+          fault_phase = FAULT_ACT;
+        end
+        accepted_count++;
         outstanding++;
         if (outstanding > outstanding_peak) outstanding_peak = outstanding;
         if (outstanding > AXI_OUTSTANDING_MAX)
@@ -550,24 +680,23 @@ package kfs_tb_pkg;
       if (vif.bready !== 1'b1 && !reset_just_released)
         tb_error($sformatf("AXI BREADY %b out of reset, slave cycle %0d", vif.bready, cycle));
       reset_just_released = 0;
-      if (b_presented && vif.bready === 1'b1 && stray_presented) begin
+      if (b_presented && vif.bready === 1'b1 && fault_own_b) begin
         b_presented = 0;
-        stray_presented = 0;
-        stray_busy = 0;
-        stray_wait = -1;
-        stray_cycles.push_back(cycle);
-        if (vif.awvalid === 1'b1 && vif.awready) strays_with_aw++;
-        tb_note($sformatf(
-                "AXI slave gives a stray response 0x%0h in slave cycle %0d, AW handshake %0b",
-                stray_resp,
-                cycle,
-                vif.awvalid === 1'b1 && vif.awready
-                ));
-        stray_next++;
-        strays_sent++;
-        error_responses++;
+        fault_own_b = 0;
+        if (fault_early) begin
+          answered[fault_burst] = 1;
+          outstanding--;
+        end
+        check_fault_cycle();
+        fault_given();
       end else if (b_presented && vif.bready === 1'b1) begin
-        if (responses[0].resp[1]) error_responses++;
+        if (fault_in_queue) begin
+          fault_in_queue = 0;
+          fault_given();
+        end else if (responses[0].resp[1] && !halted) begin
+          error_responses++;
+          event_due.push_back(cycle + 1);
+        end
         void'(responses.pop_front());
         b_presented = 0;
         outstanding--;
@@ -575,6 +704,63 @@ package kfs_tb_pkg;
       end
 
       retire_bursts();
+    endfunction
+
+    // The response of a fault against the handshakes of its own cycle
+    function void check_fault_cycle();
+      string kind = fault_kind[fault_next];
+      bit aw_now = vif.awvalid === 1'b1 && vif.awready;
+      bit wlast_now = vif.wvalid === 1'b1 && vif.wready && vif.wlast === 1'b1;
+      if (aw_now) faults_with_aw++;
+      if (kind == "aw_cycle" && !aw_now)
+        tb_error($sformatf("AXI fault aw_cycle: no AW handshake in slave cycle %0d", cycle));
+      if (kind == "wlast_cycle" && !wlast_now)
+        tb_error($sformatf("AXI fault wlast_cycle: no WLAST handshake in slave cycle %0d", cycle));
+      if (kind inside {"before_wlast", "duplicate_busy"} && (aw_now || vif.wvalid === 1'b1
+                                                             && vif.wready))
+        tb_error($sformatf("AXI fault %s meets an AW or W handshake in slave cycle %0d", kind, cycle
+                 ));
+    endfunction
+
+    function void fault_given();
+      tb_note($sformatf(
+              "AXI slave gives fault %s (BRESP 0x%0h, BID 0x%0h) in slave cycle %0d%s",
+              fault_kind[fault_next],
+              vif.bresp,
+              vif.bid,
+              cycle,
+              halted ? ", block already halted" : ""
+              ));
+      if (fault_latest[fault_next] >= 0 && cycle > fault_latest[fault_next]) begin
+        late_faults++;
+        tb_error($sformatf(
+                 "AXI fault %s given in slave cycle %0d, the model expects it by cycle %0d",
+                 fault_kind[fault_next],
+                 cycle,
+                 fault_latest[fault_next]
+                 ));
+      end
+      fault_cycles.push_back(cycle);
+      faults_given++;
+      fault_next++;
+      fault_phase = FAULT_IDLE;
+      if (!halted) begin
+        halted = 1;
+        halt_cycle = cycle;
+        error_responses++;
+        event_due.push_back(cycle + 1);
+      end
+    endfunction
+
+    // Every accepted burst has all its beats, and no beat is left over
+    function void check_bursts_complete(string when);
+      if (bursts.size() != 0 || beats.size() != 0)
+        tb_error($sformatf(
+                 "AXI %s: %0d accepted bursts without all their data, %0d beats waiting",
+                 when,
+                 bursts.size(),
+                 beats.size()
+                 ));
     endfunction
 
     function bit line_exists(longint unsigned address);

@@ -164,10 +164,12 @@ module kfs_tb_top
   longint stall_length[$];
   int unsigned expected_peak = 0;
 
-  // Stray write responses, cycle and whether AWREADY is high in the response's cycle
-  longint stray_at[$];
-  bit stray_aw[$];
+  // AXI faults: cycle of the request, kind and the last cycle the model allows
+  longint fault_at[$];
+  string fault_kind[$];
+  longint fault_latest[$];
   longint axi_error_events = 0;
+  longint published_after_halt = 0;
   longint expected_setting_requests = 0;
 
   // PIN DEFAULTS
@@ -378,8 +380,20 @@ module kfs_tb_top
     longint rise;
     foreach (reset_at[i]) begin
       string access = i < reset_access.size() ? reset_access[i] : "none";
+      // Counters of the stretch before the last reset, read in the cycles before it
+      if (i == reset_at.size() - 1 && file_exists(
+              {case_dir, "/expected_stats_before_reset.txt"}
+          )) begin
+        while (pins_if.cycle < reset_at[i] - 200 && !run_over) @(negedge clk);
+        if (run_over) return;
+        tb_note($sformatf("counters before the reset read from cycle %0d", pins_if.cycle));
+        check_stats({case_dir, "/expected_stats_before_reset.txt"});
+        if (pins_if.cycle >= reset_at[i])
+          tb_error($sformatf("counter reads before the reset end in cycle %0d", pins_if.cycle));
+      end
       while (pins_if.cycle < reset_at[i] && !run_over) @(negedge clk);
       if (run_over) return;
+      if (axi.halted) axi.check_bursts_complete("before the reset of a halted block");
       // The bus is taken first, so no host access is in flight when the reset ends
       if (access != "none") apb.acquire();
       tb_note($sformatf("reset asserted at cycle %0d for %0d cycles", pins_if.cycle, reset_length[i]
@@ -437,16 +451,54 @@ module kfs_tb_top
     end
   endtask
 
-  // STRAY RESPONSES FROM THE SCENARIO
-  task automatic play_strays();
-    foreach (stray_at[i]) begin
-      while (pins_if.cycle < stray_at[i] && !run_over) @(negedge clk);
+  // AXI FAULTS FROM THE SCENARIO
+  task automatic play_faults();
+    foreach (fault_at[i]) begin
+      while (pins_if.cycle < fault_at[i] && !run_over) @(negedge clk);
       if (run_over) return;
-      tb_note($sformatf("stray write response requested at cycle %0d", pins_if.cycle));
-      axi.stray_at.push_back(axi.cycle);
-      axi.stray_aw.push_back(stray_aw[i]);
+      tb_note($sformatf("AXI fault %s requested at cycle %0d", fault_kind[i], pins_if.cycle));
+      axi.fault_at.push_back(axi.cycle);
+      axi.fault_kind.push_back(fault_kind[i]);
+      axi.fault_latest.push_back(
+          fault_latest[i] < 0 ? -1 : axi.cycle + fault_latest[i] - pins_if.cycle);
     end
   endtask
+
+  // Nothing is published once the slave has broken the protocol, and each error
+  // response and the protocol error that halts give one error event in the next cycle
+  always @(posedge sample) begin
+    if (pin_checks_on && pins_if.rst_n === 1'b1 && pins_if.rst_sync_n === 1'b1) begin
+      if (axi.event_due.size() > 0 && axi.event_due[0] < axi.cycle) begin
+        tb_error($sformatf(
+                 "no AXI error event in slave cycle %0d, the cycle after an error response",
+                 axi.event_due[0]
+                 ));
+        void'(axi.event_due.pop_front());
+      end
+      if (dut.dma_ctrl_axi_error_event === 1'b1) begin
+        if (axi.event_due.size() > 0 && axi.event_due[0] == axi.cycle)
+          void'(axi.event_due.pop_front());
+        else
+          tb_error($sformatf(
+                   "AXI error event in slave cycle %0d without an error response or a first protocol error in the cycle before",
+                   axi.cycle
+                   ));
+      end
+    end
+  end
+
+  always @(posedge sample) begin
+    if (pin_checks_on && pins_if.rst_n === 1'b1 && axi.halted && axi.cycle > axi.halt_cycle
+        && dut.dma_ctrl_published_event !== '0) begin
+      published_after_halt++;
+      tb_error($sformatf(
+               "record published (event %b) in cycle %0d, after the protocol error of slave cycle %0d",
+               dut.dma_ctrl_published_event,
+               pins_if.cycle,
+               axi.halt_cycle
+               ));
+    end
+  end
 
   // PREADY AND RESET
   // PREADY stays low until the cycle after the internal reset releases.
@@ -590,17 +642,20 @@ module kfs_tb_top
 
   // STATISTICS
   // A line is "name = value", or "name in low high" where the model leaves the
-  // fate of some records to bus timing.
-  task automatic check_stats();
+  // fate of some records to bus timing. A name of counters joined by + compares
+  // their sum.
+  task automatic check_stats(string path);
     int fd;
     string text;
     string words[$];
-    string path = {case_dir, "/expected_stats.txt"};
+    string names[$];
     logic [APB_ADDR_W-1:0] address;
     logic [APB_DATA_W-1:0] value;
     longint low;
     longint high;
+    longint total;
     bit slverr;
+    bit bad;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error({"cannot open ", path});
@@ -621,16 +676,30 @@ module kfs_tb_top
         tb_error({path, ": bad line: ", trim(text)});
         continue;
       end
-      if (!stat_address(words[0], address)) begin
-        tb_error({path, ": no register for counter ", words[0]});
-        continue;
+      text = words[0];
+      for (int i = 0; i < text.len(); i++) if (text[i] == "+") text[i] = " ";
+      split_words(text, names);
+      total = 0;
+      bad   = 0;
+      foreach (names[i]) begin
+        if (!stat_address(names[i], address)) begin
+          tb_error({path, ": no register for counter ", names[i]});
+          bad = 1;
+          break;
+        end
+        apb.read(address, value, slverr);
+        if (slverr) tb_error($sformatf("counter %s at 0x%04h answered PSLVERR", names[i], address));
+        total += longint'(value);
       end
-      apb.read(address, value, slverr);
-      if (slverr) tb_error($sformatf("counter %s at 0x%04h answered PSLVERR", words[0], address));
-      if (longint'(value) < (low & 64'hFFFF_FFFF) || longint'(value) > (high & 64'hFFFF_FFFF))
-        tb_error($sformatf("counter %s: expected %0d to %0d seen %0d", words[0], low, high, value));
-      else if (low == high) $display("counter %s = %0d", words[0], value);
-      else $display("counter %s = %0d (%0d to %0d)", words[0], value, low, high);
+      if (bad) continue;
+      if (names.size() == 1) begin
+        low  = low & 64'hFFFF_FFFF;
+        high = high & 64'hFFFF_FFFF;
+      end
+      if (total < low || total > high)
+        tb_error($sformatf("counter %s: expected %0d to %0d seen %0d", words[0], low, high, total));
+      else if (low == high) $display("counter %s = %0d", words[0], total);
+      else $display("counter %s = %0d (%0d to %0d)", words[0], total, low, high);
     end
     $fclose(fd);
   endtask
@@ -660,8 +729,8 @@ module kfs_tb_top
     $display("AXI: %0d bursts, %0d beats, %0d responses, peak %0d outstanding, %0d errors sent",
              axi.burst_count, axi.beat_count, axi.response_count, axi.outstanding_peak,
              axi.error_count_sent);
-    $display("AXI: %0d stray responses (%0d with an AW handshake), %0d error events",
-             axi.strays_sent, axi.strays_with_aw, axi_error_events);
+    $display("AXI: %0d faults (%0d with an AW handshake), %0d error events, halted %0b",
+             axi.faults_given, axi.faults_with_aw, axi_error_events, axi.halted);
     $display("SK monitor: %0d channel blocks evaluated, %0d flagged", sk_evaluated_channels,
              sk_flagged_channels);
     if (diode_fd != 0) $fclose(diode_fd);
@@ -775,17 +844,24 @@ module kfs_tb_top
       else tb_error({"tb.cfg: unknown tail_policy ", text});
     end
     expected_setting_requests = config_file.get_int("irq_expect_setting_requests", 0);
-    if (config_file.has("axi_stray")) begin
-      text = config_file.get_string("axi_stray", "");
+    if (config_file.has("axi_fault")) begin
+      text = config_file.get_string("axi_fault", "");
       for (int i = 0; i < text.len(); i++) if (text[i] == "," || text[i] == ":") text[i] = " ";
       split_words(text, parts);
-      for (int i = 0; i + 1 < parts.size(); i += 2) begin
-        longint aw;
-        if (!parse_number(parts[i], value) || !parse_number(parts[i+1], aw))
-          tb_error("tb.cfg: bad axi_stray");
-        stray_at.push_back(value);
-        stray_aw.push_back(aw != 0);
+      for (int i = 0; i + 2 < parts.size(); i += 3) begin
+        longint latest;
+        if (!parse_number(
+                parts[i], value
+            ) || !parse_number(
+                parts[i+2], latest
+            ) || !(parts[i+1] inside {"aw_cycle", "wlast_cycle", "before_wlast", "duplicate_idle",
+                                      "duplicate_busy", "exokay", "bid", "stray", "stray_aw"}))
+          tb_error({"tb.cfg: bad axi_fault entry ", parts[i+1]});
+        fault_at.push_back(value);
+        fault_kind.push_back(parts[i+1]);
+        fault_latest.push_back(latest);
       end
+      if (parts.size() % 3 != 0) tb_error("tb.cfg: bad axi_fault");
     end
     if (config_file.has("reset_cycles")) begin
       text = config_file.get_string("reset_cycles", "");
@@ -847,7 +923,7 @@ module kfs_tb_top
       play_apb();
       play_resets();
       play_stalls();
-      play_strays();
+      play_faults();
       run_host();
       run_watchdog();
     join_none
@@ -862,7 +938,7 @@ module kfs_tb_top
 
     // Counters as the run ends, then a final drain of the rings
     scenario_waiting = 1;
-    check_stats();
+    check_stats({case_dir, "/expected_stats.txt"});
     host.poll(pins_if.cycle);
     repeat (2 * poll_interval) @(negedge clk);
     host.poll(pins_if.cycle);
@@ -879,11 +955,12 @@ module kfs_tb_top
                stops_filterbank_open,
                expected_stops_filterbank_open
                ));
-    if (axi.strays_sent != stray_at.size())
-      tb_error($sformatf("%0d of %0d stray responses given", axi.strays_sent, stray_at.size()));
+    if (axi.faults_given != fault_at.size())
+      tb_error($sformatf("%0d of %0d AXI faults given", axi.faults_given, fault_at.size()));
+    if (axi.halted) axi.check_bursts_complete("at the end of a halted run");
     if (axi_error_events != axi.error_responses)
       tb_error($sformatf(
-               "%0d AXI error events for %0d error responses (SLVERR, DECERR or stray)",
+               "%0d AXI error events for %0d error responses (SLVERR or DECERR before a halt, and the fault that halts)",
                axi_error_events,
                axi.error_responses
                ));

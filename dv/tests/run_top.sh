@@ -20,6 +20,13 @@ cases=(
   valid_drop
   taint_first_block
   full_rate
+  halt_aw_cycle
+  halt_wlast_cycle
+  halt_before_wlast
+  halt_duplicate_idle
+  halt_duplicate_busy
+  halt_exokay
+  halt_bid
 )
 # Cases at full size run from dv/tb/run_full.sh
 full_size=(full_size full_rate_full_size)

@@ -146,6 +146,53 @@ def diode_transitions(plan, sizes, cycles):
     return out
 
 
+def begun_totals(streams, after, end, latency):
+    """Published plus dropped records per ring, which equal the records begun once
+    the chain is idle and no record is left on the bus."""
+    out = {}
+    for ring in (0, 1):
+        begun = [item for item in streams[ring]
+                 if (after is None or item['start_cycle'] >= after) and item['start_cycle'] < end]
+        for item in begun:
+            if item['kind'] != 'record':
+                continue
+            settled = item['end_cycle'] + dma.record_words(item) + latency + 1000
+            if settled >= end:
+                raise ValueError('ring %d record %d may still be on the bus in cycle %d'
+                                 % (ring, item.get('first_spectrum', -1), end))
+        out['STAT_PUBLISHED%d+STAT_DROPPED%d' % (ring, ring)] = len(begun)
+    return out
+
+
+def judge_before_reset(plan, streams, host, halts, latency, reset_at):
+    """Expected records and DMA counters of the stretch from the reset before the last
+    one (or the beginning) to the last reset, judged as in a case without reset."""
+    previous = max([cycle for cycle, _ in plan.resets if cycle < reset_at], default=None)
+    records = []
+    dropped = [0, 0]
+    halt = next((f for f in halts if (previous is None or f['request'] > previous)
+                 and f['request'] < reset_at), None)
+    stretch = dict(host, halt=halt, list_before_reset=False)
+    for ring in (0, 1):
+        items = [item for item in streams[ring] if item['start_cycle'] < reset_at
+                 and (previous is None or item['start_cycle'] >= previous + 1000)]
+        for item in items:
+            if item['kind'] == 'record' \
+                    and item['end_cycle'] + dma.record_words(item) + latency + 1000 >= reset_at:
+                raise ValueError('ring %d record %d ends too near the reset in cycle %d to be '
+                                 'judged' % (ring, item.get('first_spectrum', -1), reset_at))
+        records.append(dma.assign(items, ring, stretch, reset_at, latency, None,
+                                  dropped=dropped))
+    stats = {'STAT_AXI_ERRORS': int(halt is not None)}
+    for ring in (0, 1):
+        certain = sum(1 for r in records[ring] if r['flag'] == 'must')
+        uncertain = len(records[ring]) - certain
+        stats['STAT_PUBLISHED%d' % ring] = (certain, certain + uncertain)
+        stats['STAT_DROPPED%d' % ring] = (dropped[ring], dropped[ring] + uncertain)
+    stats.update(begun_totals(streams, previous, reset_at, latency))
+    return records, stats
+
+
 def run_case(case):
     sizes = Sizes(case['log2_points'])
     plan = control.plan(case, sizes)
@@ -171,17 +218,26 @@ def run_case(case):
         first = plan.runs[0]['start']
         host['axi_stall'] = [(first + spectrum * sizes.frame_cycles + offset, length)
                              for spectrum, offset, length in host['axi_stall']]
-    if host.get('axi_stray'):
-        first = plan.runs[0]['start']
-        host['axi_stray'] = [(first + spectrum * sizes.frame_cycles + offset, aw)
-                             for spectrum, offset, aw in host['axi_stray']]
     latency = case['axi']['max_latency']
     error_at = dma.error_time(streams, case['axi'].get('error_burst'))
     reset_at = case['resets'][-1][0] + plan.offset if case['resets'] else None
+    host['axi_fault'] = plan.faults
+    halts = [fault for fault in plan.faults if fault['halts']]
+    if error_at is not None and halts:
+        raise ValueError('an error burst together with an AXI fault is not modelled')
     result = Result()
     stats['dropped'] = [0, 0]
-    result.records = [dma.assign(streams[ring], ring, host, cycles, latency, error_at,
+    final = dict(host, halt=next((f for f in halts if reset_at is None
+                                  or f['request'] > reset_at), None))
+    if host.get('judge_before_reset'):
+        final['list_before_reset'] = False
+    result.records = [dma.assign(streams[ring], ring, final, cycles, latency, error_at,
                                  reset_at, stats['dropped']) for ring in (0, 1)]
+    earlier = [[], []]
+    result.stats_before_reset = None
+    if host.get('judge_before_reset') and reset_at is not None:
+        earlier, result.stats_before_reset = judge_before_reset(plan, streams, host, halts,
+                                                                latency, reset_at)
     result.host = host
     # the testbench watchdog must outlast the longest quiet stretch of the case
     marks = sorted([e[0] for e in plan.timeline] + [item['end_cycle'] for stream in streams
@@ -189,8 +245,11 @@ def run_case(case):
     quiet = max(b - a for a, b in zip(marks, marks[1:]))
     result.watchdog = max(200000, quiet + 100000)
     stats['pattern_errors'] = pattern_error_count(plan, (x, y, valid), cycles)
-    errors = int(error_at is not None) + len(host.get('axi_stray', []))
+    errors = int(error_at is not None) + int(final['halt'] is not None)
     result.stats = plan.expected_stats(plan, stats, result.records, errors)
+    result.records = [earlier[ring] + result.records[ring] for ring in (0, 1)]
+    if final['halt'] is not None or result.stats_before_reset is not None:
+        result.stats.update(begun_totals(streams, reset_at, cycles, latency))
     result.diode = diode_transitions(plan, sizes, cycles)
     result.timeline = plan.timeline
     result.pps = plan.pps

@@ -20,14 +20,16 @@ STATUS_COMMIT_ARMED = 1 << 6
 STATUS_COMMIT_TAKEN = 1 << 7
 STATUS_LATE_ARM = 1 << 8
 STATUS_PPS_LOCKED = 1 << 9
+STATUS_AXI_HALTED = 1 << 10
 STATUS_MODEL_MASK = (STATUS_RUN_ACTIVE | STATUS_PPS_START_ARMED | STATUS_COMMIT_PENDING
                      | STATUS_COMMIT_ARMED | STATUS_COMMIT_TAKEN | STATUS_LATE_ARM
-                     | STATUS_PPS_LOCKED)
+                     | STATUS_PPS_LOCKED | STATUS_AXI_HALTED)
 IRQ_COMMIT_DONE = 1 << 2
 IRQ_LATE_ARM = 1 << 3
 IRQ_PPS_MISSING = 1 << 4
 IRQ_PPS_DOUBLED = 1 << 5
 IRQ_PPS_ACCEPTED = 1 << 6
+IRQ_AXI_ERROR = 1 << 7
 IRQ_MODEL_MASK = IRQ_COMMIT_DONE | IRQ_LATE_ARM | IRQ_PPS_MISSING | IRQ_PPS_DOUBLED \
     | IRQ_PPS_ACCEPTED
 
@@ -224,6 +226,32 @@ def pps_pins(case, offset, cycles, sizes):
     return list(range(PPS_FIRST, cycles, pps_period(sizes)))
 
 
+def resolve_faults(case, starts, resets, sizes):
+    """AXI faults in cycles: request, latest and kind. The first fault after a reset
+    (or the beginning) halts the DMA until the next reset, and later ones meet a
+    halted DMA."""
+    from .dma import fault_latest
+    latency = case['axi']['max_latency']
+    faults = []
+    for spectrum, offset, kind, run in case['host'].get('axi_fault', []):
+        if run >= len(starts):
+            continue
+        request = starts[run] + spectrum * sizes.frame_cycles + offset
+        faults.append({'request': request, 'latest': fault_latest(request, latency),
+                       'kind': kind, 'halts': False})
+    faults.sort(key=lambda fault: fault['request'])
+    bounds = sorted(cycle for cycle, _ in resets)
+    for fault in faults:
+        for cycle in bounds:
+            if fault['request'] < cycle <= fault['latest']:
+                raise ValueError('AXI fault requested in cycle %d may meet the reset in cycle %d'
+                                 % (fault['request'], cycle))
+        segment = max([cycle for cycle in bounds if cycle <= fault['request']], default=-1)
+        fault['halts'] = not any(other['halts'] and other['request'] > segment
+                                 for other in faults)
+    return faults
+
+
 def plan(case, sizes):
     frame = sizes.frame_cycles
     setup = setup_entries(case, sizes)
@@ -244,6 +272,10 @@ def plan(case, sizes):
     checker = build_checker(scheduled, pins, resets, horizon)
 
     result = Plan()
+    result.faults = resolve_faults(case, start_beats(scheduled, checker, sizes), resets, sizes)
+    halts = [(fault['request'], fault['latest']) for fault in result.faults if fault['halts']]
+    # an error response's cycle is only estimated, so AXI_ERROR is then left unread
+    axi_error_known = case['axi'].get('error_burst', -1) < 0
     result.runs = []
     result.offset = offset
     result.events = []
@@ -313,6 +345,17 @@ def plan(case, sizes):
     def late_arm_in(cycle):
         return [value for first, value in late_changes if first <= cycle][-1]
 
+    def halted_in(cycle):
+        """STATUS.AXI_HALTED: set from the cycle after the halting fault until a reset."""
+        for request, latest in halts:
+            if request >= cycle or any(request < reset <= cycle for reset, _ in resets):
+                continue
+            if latest < cycle:
+                return True
+            raise Unsure('read in cycle %d meets the AXI fault asked for in cycle %d, given by '
+                         'cycle %d' % (cycle, request, latest))
+        return False
+
     def irq_bits(access):
         """IRQ_STATUS bits COMMIT_DONE and LATE_ARM in cycle access."""
         value = 0
@@ -322,7 +365,8 @@ def plan(case, sizes):
                             (IRQ_LATE_ARM, [(a, a) for a in result.late_arms]),
                             (IRQ_PPS_MISSING, [(c, c) for c in checker.missing]),
                             (IRQ_PPS_DOUBLED, [(c, c) for c in checker.doubled]),
-                            (IRQ_PPS_ACCEPTED, [(c, c) for c, _ in checker.accepted])):
+                            (IRQ_PPS_ACCEPTED, [(c, c) for c, _ in checker.accepted]),
+                            (IRQ_AXI_ERROR, halts if axi_error_known else [])):
             events = [(low, high) for low, high in events if low > after_reset]
             clears = [c for c, data in result.irq_clears if data & bit and c < access]
             last_clear = max(clears, default=-1)
@@ -378,7 +422,7 @@ def plan(case, sizes):
                 return (state['commit_spectrum'] >> 32) & 0xFFFF, 0xFFFFFFFF
             return regs.compose_shadow(name, shadow), 0xFFFFFFFF
         if field == 'irq':
-            return irq_bits(access), IRQ_MODEL_MASK
+            return irq_bits(access), IRQ_MODEL_MASK | (IRQ_AXI_ERROR if axi_error_known else 0)
         if checker.events_near(access, 4):
             raise ValueError('read of %s in cycle %d meets a PPS decision' % (field, access))
         if field == 'pps_count':
@@ -392,6 +436,8 @@ def plan(case, sizes):
                 value |= commit.status_in(access, sizes)
             if late_arm_in(access):
                 value |= STATUS_LATE_ARM
+            if halted_in(access):
+                value |= STATUS_AXI_HALTED
             return value, STATUS_MODEL_MASK
         found = checker.last_accepted(access)
         if found is None:

@@ -41,27 +41,33 @@ def stall_fate(item, ring, words, stalls, publish):
 
 # margin of the estimated first and last beat of a record at the DMA input
 EDGE_MARGIN = 600
-# longest wait of a stray response for the last W beat before the responses drain
-STRAY_DRAIN = 300
+# longest wait of a fault for the W data of the accepted bursts before their responses
+FAULT_DRAIN = 300
+# seeded wait between the last response and the fault's own sequence
+FAULT_GAP = 48
+# longest the burst that a fault answers takes from its AW to its response
+FAULT_BURST = 400
 
 
-def stray_fate(item, words, strays, latency, publish):
-    """'drop' when a stray response certainly finds the record begun and not yet
-    published, 'unsure' when it comes near the record, None otherwise.
+def fault_latest(request, latency):
+    """Last cycle in which the testbench slave gives a fault asked for in cycle request:
+    every accepted burst answered, the seeded gap, then one more burst and its response."""
+    return request + 2 * latency + FAULT_DRAIN + FAULT_GAP + FAULT_BURST
 
-    AWREADY is low from the stray's request cycle to its response, so a record
-    that ends after the request has no header burst on the bus before the
-    response, and the recovery discards it."""
-    fate = None
-    for request, _ in strays:
-        latest = request + latency + STRAY_DRAIN + 48
-        if publish < request - 500 or item['start_cycle'] > latest + EDGE_MARGIN:
-            continue
-        if item['start_cycle'] + EDGE_MARGIN <= request \
-                and item['end_cycle'] - EDGE_MARGIN >= request:
-            return 'drop'
-        fate = 'unsure'
-    return fate
+
+def halt_fate(item, halt, publish):
+    """'drop' when the fault that halts the DMA certainly finds the record unpublished,
+    'unsure' when it may, None when the record is certainly published before it.
+
+    AWREADY is low from the fault's request cycle until the fault, and no response
+    after it is legal, so a record is published only if its header burst was
+    accepted before the request. A record that ends after the request has its
+    header burst offered after it."""
+    if halt is None or publish < halt['request'] - 500:
+        return None
+    if item['end_cycle'] - EDGE_MARGIN >= halt['request']:
+        return 'drop'
+    return 'unsure'
 
 
 def error_time(streams, burst_index):
@@ -136,13 +142,13 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
         if error_at is not None and item['start_cycle'] <= error_at + margin \
                 and publish >= error_at - margin:
             certain = False
-        stray = stray_fate(item, words, host.get('axi_stray', []), latency, publish)
-        if stray == 'drop':
+        halt = halt_fate(item, host.get('halt'), publish)
+        if halt == 'drop':
             drops += 1
             if dropped is not None:
                 dropped[ring] += 1
             continue
-        if stray == 'unsure':
+        if halt == 'unsure':
             certain = False
         fate = stall_fate(item, ring, words, stalls, publish)
         if fate == 'abort' and admitted:

@@ -4,6 +4,8 @@ import os
 from . import regs
 
 DEFAULT_SIZE_LOG2 = 10
+FAULT_KINDS = ('aw_cycle', 'wlast_cycle', 'before_wlast', 'duplicate_idle', 'duplicate_busy',
+               'exokay', 'bid', 'stray', 'stray_aw')
 
 
 class Scenario:
@@ -227,7 +229,24 @@ class Scenario:
         response follows a seeded 16 to 47 cycles later, its BRESP seeded for the
         first stray and stepping through the four values after it. With
         aw=True AWREADY is high in the response's cycle."""
-        self.host.setdefault('axi_stray', []).append((spectrum, offset, int(bool(aw))))
+        self.axi_fault(spectrum, offset, 'stray_aw' if aw else 'stray')
+
+    def axi_fault(self, spectrum, offset, kind, run=0):
+        """Asks the AXI slave for one write response that breaks AXI4, from offset
+        cycles after the pin beat of sample 0 of a spectrum of a run. The slave
+        first holds AWREADY low until every burst has its response and waits a
+        seeded 16 to 47 cycles, then gives the fault (see the testbench note):
+        aw_cycle, wlast_cycle, before_wlast, duplicate_idle, duplicate_busy, exokay,
+        bid, or the older stray and stray_aw."""
+        if kind not in FAULT_KINDS:
+            raise ValueError('unknown AXI fault %s' % kind)
+        self.host.setdefault('axi_fault', []).append((spectrum, offset, kind, run))
+
+    def judge_records_before_reset(self):
+        """Records of the runs before the last reset get their must and may flags as
+        in a case without a reset, and the DMA counters are compared in the cycles
+        before that reset."""
+        self.host['judge_before_reset'] = True
 
     def expect_setting_requests(self, count):
         """Fails the run unless count ring requests come from an IRQ_COUNT or

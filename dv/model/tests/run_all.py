@@ -655,9 +655,10 @@ def control_refused_control_writes():
 
 
 @test
-def dma_stray_discards_open_records():
+def dma_halt_drops_every_later_record():
     from kfs_model import dma
-    host = {'ring0_size': 1 << 20, 'tail_policy': 'follow', 'axi_stray': [(50000, 0)]}
+    halt = {'request': 50000, 'latest': dma.fault_latest(50000, 200), 'kind': 'stray'}
+    host = {'ring0_size': 1 << 20, 'tail_policy': 'follow', 'halt': halt}
     payload = bytes(1024)
     stream = [{'kind': 'record', 'first_spectrum': n, 'start_cycle': start, 'end_cycle': end,
                'header': {'first_spectrum': n}, 'payload': payload}
@@ -668,10 +669,44 @@ def dma_stray_discards_open_records():
     out = dma.assign(stream, 0, host, 200000, 200, None, dropped=dropped)
     flags = {record['first_spectrum']: record['flag'] for record in out}
     check(flags.get(0) == 'must' and flags.get(1) == 'must', 'records long before: %s' % flags)
-    check(2 not in flags and dropped[0] == 1,
-          'record across the stray is discarded: %s %s' % (flags, dropped))
-    check(flags.get(3) == 'may' and flags.get(4) == 'may', 'records near the stray: %s' % flags)
-    check(flags.get(5) == 'may', 'the record after a may one has an unknown count: %s' % flags)
+    check(flags.get(3) == 'may', 'record ending just before the fault: %s' % flags)
+    check(not {2, 4, 5} & set(flags) and dropped[0] == 3,
+          'records ending after the fault are dropped: %s %s' % (flags, dropped))
+
+
+@test
+def control_fault_windows_and_status():
+    from kfs_model import control, dma, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.axi_slave(max_latency=100)
+    p.start(100)
+    p.axi_fault(20, 0, 'exokay')
+    p.axi_stray(40, 0)
+    p.at_spectrum(19, 0, 'R', 'STATUS')
+    p.at_spectrum(35, 0, 'R', 'STATUS')
+    p.at_spectrum(35, 0, 'R', 'IRQ_STATUS')
+    p.at_spectrum(36, 0, 'W', 'IRQ_STATUS', 0x80)
+    p.at_spectrum(60, 0, 'R', 'IRQ_STATUS')
+    p.at_spectrum(70, 5, 'stop')
+    p.run(100 + 80 * 128)
+    plan = control.plan(p.build(), sizes)
+    check([f['halts'] for f in plan.faults] == [True, False], 'only the first fault halts')
+    first = plan.faults[0]
+    check(first['latest'] == dma.fault_latest(first['request'], 100), 'fault window')
+    reads = [e for e in plan.timeline if e[1] == 'R']
+    status = [(e[3] & e[4]) >> 10 for e in reads if e[2] == 0x000C]
+    irq = [(e[3] >> 7) & 1 for e in reads if e[2] == 0x0020 and e[4] & 0x80]
+    check(status == [0, 1], 'AXI_HALTED before and after the fault %s' % status)
+    check(irq == [1, 0], 'AXI_ERROR once, none for the second fault %s' % irq)
+    p.at_spectrum(21, 0, 'R', 'STATUS')
+    try:
+        control.plan(p.build(), sizes)
+    except control.Unsure:
+        return
+    raise AssertionError('a STATUS read inside the fault window is not refused')
 
 
 @test

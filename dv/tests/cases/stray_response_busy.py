@@ -8,12 +8,13 @@ def scenario(p):
     p.write(0, 'IRQ_ENABLE', 0x183)
     p.start(100)
 
-    # Ring 1 has a record on the bus nearly all the time, so each stray meets
-    # its bursts in flight; ring 0 records 1 to 4 dump across the strays.
+    # Ring 1 has a record on the bus nearly all the time, so the first stray
+    # meets its bursts in flight and halts the block. The later strays, two with
+    # AWREADY high in their own cycle, meet the halted block and count nothing.
     for spectrum, aw in ((100, False), (170, True), (235, True), (300, False)):
         p.axi_stray(spectrum, 30, aw=aw)
-        p.at_spectrum(spectrum + 10, 0, 'R', 'IRQ_STATUS')
-        p.at_spectrum(spectrum + 10, 0, 'W', 'IRQ_STATUS', 0x183)
+        p.at_spectrum(spectrum + 14, 0, 'R', 'IRQ_STATUS')
+        p.at_spectrum(spectrum + 14, 0, 'W', 'IRQ_STATUS', 0x183)
     p.at_spectrum(340, 40, 'stop')
     p.run(100 + 370 * p.frame_cycles)
     return p.build()
