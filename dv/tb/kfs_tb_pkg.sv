@@ -344,6 +344,7 @@ package kfs_tb_pkg;
     bit fault_own_b = 0;  // the presented response is the fault's own
     bit fault_early = 0;  // that response is the burst's own, given too early
     bit fault_in_queue = 0;  // the next queued response carries EXOKAY or a BID
+    bit fault_error_given = 0;  // the SLVERR before an EXOKAY has been taken
     logic [1:0] stray_resp;
     int unsigned stray_resp_base;  // seeded, each later stray takes the next BRESP
     int unsigned strays_begun = 0;
@@ -360,6 +361,8 @@ package kfs_tb_pkg;
     longint error_responses = 0;  // legal SLVERR and DECERR before a halt, and each halt
     longint event_due[$];  // cycle of the error event each of them must give
     longint late_faults = 0;
+    int unsigned fault_stall = 0;  // cycles of AWREADY and WREADY low after each fault
+    int unsigned stall_left = 0;
 
     function new(virtual kfs_axi_if axi_vif, bit [63:0] seed);
       vif = axi_vif;
@@ -389,7 +392,9 @@ package kfs_tb_pkg;
       fault_phase = FAULT_IDLE;
       fault_own_b = 0;
       fault_in_queue = 0;
+      fault_error_given = 0;
       halted = 0;
+      stall_left = 0;
       event_due.delete();
     endfunction
 
@@ -479,9 +484,10 @@ package kfs_tb_pkg;
     // Ready and response overrides of the fault sequence, after the random draw
     function void drive_fault();
       string kind;
+      // an error response followed by a fault needs bursts on the bus, so it skips the drain
       if (fault_phase == FAULT_IDLE && fault_next < fault_at.size()
           && fault_at[fault_next] <= cycle)
-        fault_phase = FAULT_DRAIN;
+        fault_phase = fault_kind[fault_next] == "slverr_exokay" ? FAULT_ACT : FAULT_DRAIN;
       if (fault_phase == FAULT_IDLE) return;
       kind = fault_kind[fault_next];
       if (fault_phase == FAULT_DRAIN) begin
@@ -569,6 +575,12 @@ package kfs_tb_pkg;
         end else begin
           vif.awready = !rng.chance(ready_low_percent) && !stalled;
           vif.wready  = !rng.chance(ready_low_percent) && !stalled;
+          if (stall_left > 0) begin
+            // a presented AW must wait, and the data of accepted bursts with it
+            vif.awready = 0;
+            vif.wready  = 0;
+            stall_left--;
+          end
           drive_fault();
           if (b_presented) begin
             // held until taken
@@ -581,8 +593,11 @@ package kfs_tb_pkg;
               // the first response after the gap carries the fault
               fault_in_queue = 1;
               fault_phase = FAULT_SHOWN;
-              if (fault_kind[fault_next] == "exokay") vif.bresp = 2'b01;
-              else vif.bid = AXI_ID_W'(1 + rng.below((1 << AXI_ID_W) - 1));
+              if (fault_kind[fault_next] == "bid")
+                vif.bid = AXI_ID_W'(1 + rng.below((1 << AXI_ID_W) - 1));
+              else if (fault_kind[fault_next] == "slverr_exokay" && !fault_error_given)
+                vif.bresp = 2'b10;
+              else vif.bresp = 2'b01;
             end
           end else begin
             vif.bvalid = reset_offer;
@@ -690,8 +705,20 @@ package kfs_tb_pkg;
         check_fault_cycle();
         fault_given();
       end else if (b_presented && vif.bready === 1'b1) begin
-        if (fault_in_queue) begin
+        if (fault_in_queue && fault_kind[fault_next] == "slverr_exokay" && !fault_error_given) begin
+          // a legal SLVERR, and the next response breaks the protocol during its recovery
+          tb_note($sformatf("AXI slave answers SLVERR before a fault in slave cycle %0d", cycle));
           fault_in_queue = 0;
+          fault_error_given = 1;
+          fault_phase = FAULT_ACT;
+          error_responses++;
+          event_due.push_back(cycle + 1);
+          if (outstanding < 2)
+            tb_error($sformatf(
+                     "AXI SLVERR in slave cycle %0d leaves no burst waiting for the fault", cycle));
+        end else if (fault_in_queue) begin
+          fault_in_queue = 0;
+          fault_error_given = 0;
           fault_given();
         end else if (responses[0].resp[1] && !halted) begin
           error_responses++;
@@ -744,6 +771,7 @@ package kfs_tb_pkg;
       faults_given++;
       fault_next++;
       fault_phase = FAULT_IDLE;
+      stall_left  = fault_stall;
       if (!halted) begin
         halted = 1;
         halt_cycle = cycle;

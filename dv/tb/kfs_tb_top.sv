@@ -808,6 +808,7 @@ module kfs_tb_top
     axi.ready_low_percent = int'(config_file.get_int("axi_ready_low_percent", 40));
     axi.max_latency = int'(config_file.get_int("axi_max_latency", 768));
     axi.min_latency = int'(config_file.get_int("axi_min_latency", 0));
+    axi.fault_stall = int'(config_file.get_int("axi_fault_stall", 0));
     if (axi.min_latency > axi.max_latency)
       tb_error("tb.cfg: axi_min_latency above axi_max_latency");
     expected_peak = int'(config_file.get_int("axi_expect_peak", 0));
@@ -855,7 +856,8 @@ module kfs_tb_top
             ) || !parse_number(
                 parts[i+2], latest
             ) || !(parts[i+1] inside {"aw_cycle", "wlast_cycle", "before_wlast", "duplicate_idle",
-                                      "duplicate_busy", "exokay", "bid", "stray", "stray_aw"}))
+                                      "duplicate_busy", "exokay", "bid", "stray", "stray_aw",
+                                      "slverr_exokay"}))
           tb_error({"tb.cfg: bad axi_fault entry ", parts[i+1]});
         fault_at.push_back(value);
         fault_kind.push_back(parts[i+1]);

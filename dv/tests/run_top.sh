@@ -27,6 +27,7 @@ cases=(
   halt_duplicate_busy
   halt_exokay
   halt_bid
+  halt_in_recovery
 )
 # Cases at full size run from dv/tb/run_full.sh
 full_size=(full_size full_rate_full_size)

@@ -183,7 +183,7 @@ def judge_before_reset(plan, streams, host, halts, latency, reset_at):
                                  'judged' % (ring, item.get('first_spectrum', -1), reset_at))
         records.append(dma.assign(items, ring, stretch, reset_at, latency, None,
                                   dropped=dropped))
-    stats = {'STAT_AXI_ERRORS': int(halt is not None)}
+    stats = {'STAT_AXI_ERRORS': halt['events'] if halt else 0}
     for ring in (0, 1):
         certain = sum(1 for r in records[ring] if r['flag'] == 'must')
         uncertain = len(records[ring]) - certain
@@ -245,7 +245,7 @@ def run_case(case):
     quiet = max(b - a for a, b in zip(marks, marks[1:]))
     result.watchdog = max(200000, quiet + 100000)
     stats['pattern_errors'] = pattern_error_count(plan, (x, y, valid), cycles)
-    errors = int(error_at is not None) + int(final['halt'] is not None)
+    errors = int(error_at is not None) + (final['halt']['events'] if final['halt'] else 0)
     result.stats = plan.expected_stats(plan, stats, result.records, errors)
     result.records = [earlier[ring] + result.records[ring] for ring in (0, 1)]
     if final['halt'] is not None or result.stats_before_reset is not None:

@@ -237,8 +237,10 @@ def resolve_faults(case, starts, resets, sizes):
         if run >= len(starts):
             continue
         request = starts[run] + spectrum * sizes.frame_cycles + offset
+        # an SLVERR before the fault gives an error event of its own
         faults.append({'request': request, 'latest': fault_latest(request, latency),
-                       'kind': kind, 'halts': False})
+                       'kind': kind, 'halts': False,
+                       'events': 2 if kind == 'slverr_exokay' else 1})
     faults.sort(key=lambda fault: fault['request'])
     bounds = sorted(cycle for cycle, _ in resets)
     for fault in faults:

@@ -5,7 +5,7 @@ from . import regs
 
 DEFAULT_SIZE_LOG2 = 10
 FAULT_KINDS = ('aw_cycle', 'wlast_cycle', 'before_wlast', 'duplicate_idle', 'duplicate_busy',
-               'exokay', 'bid', 'stray', 'stray_aw')
+               'exokay', 'bid', 'stray', 'stray_aw', 'slverr_exokay')
 
 
 class Scenario:
@@ -231,13 +231,19 @@ class Scenario:
         aw=True AWREADY is high in the response's cycle."""
         self.axi_fault(spectrum, offset, 'stray_aw' if aw else 'stray')
 
+    def axi_fault_stall(self, cycles):
+        """Holds AWREADY and WREADY low for some cycles after every fault, so a
+        presented AW and the data of accepted bursts wait across the halt."""
+        self.testbench['axi_fault_stall'] = cycles
+
     def axi_fault(self, spectrum, offset, kind, run=0):
         """Asks the AXI slave for one write response that breaks AXI4, from offset
         cycles after the pin beat of sample 0 of a spectrum of a run. The slave
         first holds AWREADY low until every burst has its response and waits a
         seeded 16 to 47 cycles, then gives the fault (see the testbench note):
         aw_cycle, wlast_cycle, before_wlast, duplicate_idle, duplicate_busy, exokay,
-        bid, or the older stray and stray_aw."""
+        bid, or the older stray and stray_aw. slverr_exokay skips the drain: the next
+        response is a legal SLVERR and the one after it an EXOKAY."""
         if kind not in FAULT_KINDS:
             raise ValueError('unknown AXI fault %s' % kind)
         self.host.setdefault('axi_fault', []).append((spectrum, offset, kind, run))

@@ -12,7 +12,9 @@ def scenario(p):
     # Ring 0 records 3 and 67 reach the DMA by spectra 147 and 211 and are published
     # before the fault, and record 131 is dumped across it.
     # The slave answers a burst in the cycle of its own AW handshake.
+    # The burst's data waits 200 cycles after the fault.
     p.axi_fault(233, 0, 'aw_cycle')
+    p.axi_fault_stall(200)
     p.at_spectrum(249, 30, 'R', 'STATUS')
     p.at_spectrum(249, 30, 'R', 'IRQ_STATUS')
     p.at_spectrum(249, 30, 'W', 'IRQ_STATUS', 0x180)

@@ -9,6 +9,13 @@ def scenario(p):
     p.start(100)
     p.judge_records_before_reset()
 
+    # Requests of records published before the fault still come after it: ring 1
+    # by timeout, and ring 0 when its count is lowered to the records waiting.
+    p.write(0, 'RING0_IRQ_COUNT', 3)
+    p.write(0, 'RING1_IRQ_COUNT', 1000)
+    p.write(0, 'RING1_IRQ_TIMEOUT', 1500)
+    p.expect_setting_requests(1)
+
     # Ring 0 records 3 and 67 reach the DMA by spectra 147 and 211 and are published
     # before the fault, and record 131 is dumped across it.
     # The slave answers a burst with a BID other than 0.
@@ -18,6 +25,7 @@ def scenario(p):
     p.at_spectrum(250, 30, 'W', 'IRQ_STATUS', 0x180)
 
     # no further error event while the halted block drops its records
+    p.at_spectrum(280, 0, 'W', 'RING0_IRQ_COUNT', 1)
     p.at_spectrum(300, 30, 'R', 'IRQ_STATUS')
     p.at_spectrum(300, 30, 'R', 'STATUS')
     p.at_spectrum(300, 40, 'stop')

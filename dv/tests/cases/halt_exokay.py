@@ -12,7 +12,9 @@ def scenario(p):
     # Ring 0 records 3 and 67 reach the DMA by spectra 147 and 211 and are published
     # before the fault, and record 131 is dumped across it.
     # The slave answers a burst EXOKAY in the cycle it is due.
+    # A presented AW and the data of the accepted bursts wait 600 cycles after it.
     p.axi_fault(226, 64, 'exokay')
+    p.axi_fault_stall(600)
     p.at_spectrum(242, 30, 'R', 'STATUS')
     p.at_spectrum(242, 30, 'R', 'IRQ_STATUS')
     p.at_spectrum(242, 30, 'W', 'IRQ_STATUS', 0x180)

@@ -13,6 +13,7 @@ def scenario(p):
     # before the fault, and record 131 is dumped across it.
     # The slave answers a burst in the cycle of its WLAST handshake.
     p.axi_fault(230, 50, 'wlast_cycle')
+    p.axi_fault_stall(300)
     p.at_spectrum(246, 30, 'R', 'STATUS')
     p.at_spectrum(246, 30, 'R', 'IRQ_STATUS')
     p.at_spectrum(246, 30, 'W', 'IRQ_STATUS', 0x180)
