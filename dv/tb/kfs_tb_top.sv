@@ -475,6 +475,16 @@ module kfs_tb_top
                  ));
         void'(axi.event_due.pop_front());
       end
+      // the halt flag follows the first protocol error from the next cycle until reset
+      if (dut.dma_ctrl_axi_halted !== (axi.halted && axi.cycle > axi.halt_cycle))
+        tb_error($sformatf(
+                 "dma_ctrl_axi_halted %b in slave cycle %0d, protocol error %s",
+                 dut.dma_ctrl_axi_halted,
+                 axi.cycle,
+                 axi.halted ? $sformatf(
+                     "in cycle %0d", axi.halt_cycle
+                 ) : "none since reset"
+                 ));
       if (dut.dma_ctrl_axi_error_event === 1'b1) begin
         if (axi.event_due.size() > 0 && axi.event_due[0] == axi.cycle)
           void'(axi.event_due.pop_front());
