@@ -751,12 +751,15 @@ package kfs_tb_pkg;
 
     function void fault_given();
       tb_note($sformatf(
-              "AXI slave gives fault %s (BRESP 0x%0h, BID 0x%0h) in slave cycle %0d%s",
+              "AXI slave gives fault %s (BRESP 0x%0h, BID 0x%0h) in slave cycle %0d%s, %0d bursts and %0d beats owed, AWVALID %b",
               fault_kind[fault_next],
               vif.bresp,
               vif.bid,
               cycle,
-              halted ? ", block already halted" : ""
+              halted ? ", block already halted" : "",
+              bursts.size(),
+              owed_beats() - beats.size(),
+              vif.awvalid
               ));
       if (fault_latest[fault_next] >= 0 && cycle > fault_latest[fault_next]) begin
         late_faults++;

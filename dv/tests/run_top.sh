@@ -28,6 +28,7 @@ cases=(
   halt_exokay
   halt_bid
   halt_in_recovery
+  halt_reset_running
 )
 # Cases at full size run from dv/tb/run_full.sh
 full_size=(full_size full_rate_full_size)

@@ -721,8 +721,10 @@ def _stats(result, stats, records, errors):
            'STAT_PPS_DOUBLED': checker.count_events(checker.doubled, after, result.cycles),
            'STAT_AXI_ERRORS': errors}
     for ring in (0, 1):
-        certain = sum(1 for r in records[ring] if r['flag'] == 'must')
-        uncertain = len(records[ring]) - certain
+        # the counters restart at the last reset, so records listed from before it are left out
+        counted = [r for r in records[ring] if not r.get('before_reset')]
+        certain = sum(1 for r in counted if r['flag'] == 'must')
+        uncertain = len(counted) - certain
         dropped = stats['dropped'][ring]
         if uncertain:
             out['STAT_PUBLISHED%d' % ring] = (certain, certain + uncertain)

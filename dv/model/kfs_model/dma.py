@@ -59,9 +59,10 @@ def halt_fate(item, halt, publish):
     """'drop' when the fault that halts the DMA certainly finds the record unpublished,
     'unsure' when it may, None when the record is certainly published before it.
 
-    AWREADY is low from the fault's request cycle until the fault, and no response
-    after it is legal, so a record is published only if its header burst was
-    accepted before the request. A record that ends after the request has its
+    AWREADY is low from the fault's request cycle until every burst is answered, so
+    a record is published only if its header burst was accepted before the
+    request. With an SLVERR before the fault, the first response after the
+    request is that SLVERR instead. A record that ends after the request has its
     header burst offered after it."""
     if halt is None or publish < halt['request'] - 500:
         return None
@@ -111,7 +112,7 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
             header['drop_count'] = 0
             out.append({'first_spectrum': item['first_spectrum'], 'flag': 'may',
                         'data': records.make_record(ring, header, item['payload']),
-                        'run': item.get('run', 0)})
+                        'run': item.get('run', 0), 'before_reset': True})
             continue
         if reset_at is not None and before_reset:
             before_reset = False

@@ -108,6 +108,7 @@ module kfs_top
   // quiet otherwise.
   logic [         RINGS-1:0] dma_ctrl_published_event;
   logic                      dma_ctrl_axi_error_event;
+  logic                      dma_ctrl_axi_halted;
   logic [         RINGS-1:0] dma_ctrl_dropped_event;
   logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
   logic [         RINGS-1:0] dma_ctrl_irq;
@@ -127,6 +128,7 @@ module kfs_top
   assign ingress_ctrl_running         = 1'b0;
   assign dma_ctrl_published_event     = published_event_q;
   assign dma_ctrl_axi_error_event     = 1'b0;
+  assign dma_ctrl_axi_halted          = 1'b0;
   assign dma_ctrl_dropped_event       = '0;
   assign fft_ctrl_overflow            = '0;
 
