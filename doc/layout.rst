@@ -18,8 +18,9 @@ ASAP7 macro shims. ``LOG2_POINTS`` is passed when the module has it, and the
 named parameters follow. Every other parameter keeps its default.
 
 A submodule piece is given the parameters that shape its logic. The FFT stage
-``STAGE`` sets the delay length and whether the stage applies -j, and the DMA
-ring's ``RING`` and ``BEAT_W`` set the FIFO and the input word. The
+``STAGE`` sets the delay length and whether the stage applies -j, the
+rotator index's ``PAIR`` sets its multiply, and the DMA ring's ``RING`` and
+``BEAT_W`` set the FIFO and the input word. The
 ``LATENCY`` parameters of the FFT stages only move the constant that a stage
 subtracts from the frame position, so we leave them at their defaults.
 
@@ -62,8 +63,16 @@ tap cells of placement.
      - whole unit, reorder banks in macros
    * - ``kfs_stokes``
      - 10
-     - 84,913
-     - whole unit, one module
+     - 82,202
+     - whole unit, wiring only (count from ``syn/netlist_test``)
+   * - ``kfs_stokes_channel``
+     - 10
+     - 21,191
+     - four in ``kfs_stokes``, no size parameter
+   * - ``kfs_stokes_frame``
+     - 10
+     - 1,626
+     - one in ``kfs_stokes``, no size parameter
    * - ``kfs_sk``
      - 10
      - 114,715
@@ -78,8 +87,16 @@ tap cells of placement.
      - one in ``kfs_sk``
    * - ``kfs_pfb``
      - 10
-     - 88,653
-     - whole unit, one module
+     - 88,060
+     - whole unit
+   * - ``kfs_pfb_memory``
+     - 10
+     - 12,897
+     - one in ``kfs_pfb``, tap and coefficient memories in macros
+   * - ``kfs_pfb_lane``
+     - 10
+     - 9,657
+     - eight in ``kfs_pfb``, no size parameter
    * - ``kfs_dma``
      - 10
      - 126,679
@@ -122,8 +139,20 @@ tap cells of placement.
      - 10 in ``kfs_fft``
    * - ``kfs_fft_rotator_frame``
      - 10
-     - 130
+     - 134
      - 4 in ``kfs_fft``
+   * - ``kfs_fft_rotator_index`` ``PAIR=0`` to ``2``
+     - 10
+     - 50, 26, 13
+     - one in each ``kfs_fft_rotator``
+   * - ``kfs_fft_lane_index``
+     - 10
+     - 341
+     - one in ``kfs_fft_lane_rotator``
+   * - ``kfs_fft_frame``
+     - 10
+     - 4,215
+     - one in ``kfs_fft``
    * - ``kfs_fft_cross``
      - 10
      - 19,925
@@ -138,27 +167,42 @@ The choices follow from these counts.
   out at 13.
 - ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
   fit whole.
-- The FFT is laid out by submodule. The delay-feedback lane stage comes in
-  seven pieces, one per ``STAGE``. From the counts of their parts, a rotator
-  has about 79,000 cells (eight multipliers and a twiddle generator) and the
-  lane rotator about 120,000 (seven of each), so their parts go alone: the
-  complex multiplier ``kfs_fft_cmul``, which every rotator lane repeats, and
-  the twiddle generator ``kfs_twiddle``. The cross-lane stage fits whole. The
-  parts add up to about 490,000 cells for the whole FFT at 10.
+- The FFT is laid out by submodule. ``kfs_fft``, ``kfs_fft_rotator`` and
+  ``kfs_fft_lane_rotator`` only connect their submodules, so every register
+  and gate of the unit sits in a leaf piece. The delay-feedback lane stage
+  comes in seven pieces, one per ``STAGE``. From the counts of their parts, a
+  rotator has about 79,000 cells (eight multipliers and a twiddle generator)
+  and the lane rotator about 120,000 (seven of each), so their parts go
+  alone: the complex multiplier ``kfs_fft_cmul``, which every rotator lane
+  repeats, the twiddle generator ``kfs_twiddle``, the frame logic
+  ``kfs_fft_rotator_frame`` and the twiddle index registers
+  (``kfs_fft_rotator_index`` and ``kfs_fft_lane_index``, which also holds the
+  lane 0 delay). ``kfs_fft_frame`` holds the input and output registers, the
+  frame position counter, the schedule load, the tag queue and the overflow
+  pulses. The cross-lane stage fits whole. The parts add up to about 495,000
+  cells for the whole FFT at 10.
+- The index pieces have 13 to 341 cells. They are laid out alone rather than
+  merged into ``kfs_fft_rotator_frame``, because that module serves both kinds
+  of rotator and would need a separate form for each.
 - ``kfs_dma`` is laid out as its two rings and the AXI write master. Ring 0
   keeps its FIFO banks in flops up to ``LOG2_POINTS`` = 12, so it is laid out
   at 13, where it still has 45,000 cells. The ring 1 FIFO has 128 words at
   every size up to 14 and is in macros at 10.
-- ``kfs_stokes`` (85,000 cells) and ``kfs_pfb`` (89,000 cells) are single
-  modules with nothing to split. The own logic of ``kfs_sk``, its count less
-  those of its eight kurtosis evaluators and the block schedule, is about
-  42,000 cells. These
-  three go whole, and they need a machine with more memory than ours.
+- ``kfs_stokes`` only wires its submodules, so it is laid out as the
+  channel product ``kfs_stokes_channel``, which it repeats for each of the
+  four channels of a beat, and the frame logic ``kfs_stokes_frame``. The
+  pieces add up to 86,390 cells, against 82,202 for the unit synthesized
+  whole.
+- ``kfs_pfb`` is laid out as its memory module and one FIR lane, because
+  the eight lanes are alike. The memory module and eight lanes add up to
+  90,153 cells, against 88,060 for the whole unit in one synthesis run.
+- The own logic of ``kfs_sk``, its count less those of its eight kurtosis
+  evaluators and the block schedule, is about 42,000 cells. It goes whole,
+  and it needs a machine with more memory than ours.
 
-What the pieces leave out: the logic of ``kfs_fft``, ``kfs_fft_rotator`` and
-``kfs_fft_lane_rotator`` around their submodules (input and output registers,
-the tag queue, twiddle indices, the frame position of each rotator and the
-lane 0 delay), and the top level of ``kfs_dma``. ``PNR_PIECES`` in the
+What the pieces leave out: the top level of ``kfs_dma``, which has no logic
+of its own. The FFT pieces hold all of the FFT's logic, and ``kfs_stokes``
+and ``kfs_pfb`` have none outside their pieces. ``PNR_PIECES`` in the
 Makefile lists every piece.
 
 Running
@@ -281,10 +325,10 @@ Not run
 constraint file (1,352 hold buffers), and its detailed routing had not
 finished when this note was written. Every other piece of ``PNR_PIECES`` has
 not been laid out with the current constraint file, ``kfs_ingress``
-included. The one run of ``kfs_ingress`` (old constraint file)
-was stopped in detailed routing by the machine running out of memory, at
-11 GB, beside other layout and simulation jobs. ``kfs_stokes``, ``kfs_pfb``
-and ``kfs_sk`` (85,000 to 115,000 cells) and the 42,000 to 45,000-cell
-pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
-memory of this machine next to other work. The first three need a split of
-their own logic in the RTL, or a larger machine.
+and the two pieces of ``kfs_pfb`` included. The one run of ``kfs_ingress``
+(old constraint file) was stopped in detailed routing by the machine running
+out of memory, at 11 GB, beside other layout and simulation jobs. ``kfs_sk``
+(115,000 cells) and the 42,000 to 45,000-cell pieces
+(``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the memory
+of this machine next to other work. The first two need a split of their own
+logic in the RTL, or a larger machine.

@@ -85,9 +85,9 @@ keeps the behaviour and the latency at the unit's ports.
   sums, so the latency stays at three cycles.
 - ``kfs_fft_delay``. The output half select of a RAM delay line is held in
   eight copies of 36 bits each, and the hold register loads on every cycle.
-- ``kfs_stokes``. Stage 2 registers the four partial products of each output,
-  and stage 3 sums them, with the low nine bits summed on their own so that
-  the widest adder stays at 28 bits.
+- ``kfs_stokes_channel``. Stage 2 registers the four partial products of
+  each output, and stage 3 sums them, with the low nine bits summed on their
+  own so that the widest adder stays at 28 bits.
 - ``kfs_sk_eval``. M enters the S2 product as three 3-bit parts, and the
   partial products are summed over stages 2 and 3.
 - ``kfs_ingress_histogram``. The program length is stored as it arrives, and
@@ -125,6 +125,10 @@ cycles of the wrappers and moves a few registers only. The constant row select
 of single-row tilings is gone, and the flop form of ``kfs_ram_sp`` carries its
 read flag in one more register. The ``kfs_ctrl`` row was measured before the
 table access tag, and the same script on the tagged RTL gives +108.7 ps.
+The ``kfs_fft`` row also predates the move of the logic that ``kfs_fft``
+and its rotators held beside their submodules into ``kfs_fft_frame``, ``kfs_fft_rotator_index`` and
+``kfs_fft_lane_index``. The move keeps every register and gate, and the
+script flattens the unit, but the unit was not timed again.
 
 ``kfs_dma`` missed the margin by 21 to 162 ps on the RTL before its last
 change, on a path from the written-word count of an ingest (``written_q``)

@@ -9,19 +9,26 @@ rtl/ingress/kfs_ingress_histogram.sv
 rtl/ingress/kfs_ingress_pattern.sv
 rtl/ingress/kfs_ingress_sine_table.sv
 rtl/ingress/kfs_ingress_source.sv
+rtl/pfb/kfs_pfb_memory.sv
+rtl/pfb/kfs_pfb_lane.sv
 rtl/pfb/kfs_pfb.sv
 rtl/fft/kfs_fft.sv
 rtl/fft/kfs_fft_butterfly.sv
 rtl/fft/kfs_fft_cmul.sv
 rtl/fft/kfs_fft_cross.sv
 rtl/fft/kfs_fft_delay.sv
+rtl/fft/kfs_fft_frame.sv
+rtl/fft/kfs_fft_lane_index.sv
 rtl/fft/kfs_fft_lane_rotator.sv
 rtl/fft/kfs_fft_rotator.sv
 rtl/fft/kfs_fft_rotator_frame.sv
+rtl/fft/kfs_fft_rotator_index.sv
 rtl/fft/kfs_fft_sdf_stage.sv
 rtl/fft/kfs_twiddle.sv
 rtl/fft/kfs_twiddle_table.sv
 rtl/separate/kfs_separate.sv
+rtl/stokes/kfs_stokes_channel.sv
+rtl/stokes/kfs_stokes_frame.sv
 rtl/stokes/kfs_stokes.sv
 rtl/sk/kfs_sk.sv
 rtl/sk/kfs_sk_eval.sv
