@@ -79,7 +79,7 @@ verilator --binary --timing --assert -j 2 ${COVERAGE_DIR:+--coverage-line --cove
   --timescale 1ps/1ps \
   -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
   --top-module kfs_tb_top -GLOG2_POINTS="$log2" \
-  -Irtl/common \
+  -Irtl/common -Irtl/dma \
   "${defines[@]}" \
   --Mdir "$out" -o Vkfs_tb_top \
   "${design[@]}" "${bench[@]}" > "$out/build.log" 2>&1 || {

@@ -55,6 +55,7 @@ slot1: opt_clean
 ../../rtl/dma/kfs_dma_ring.sv
 ../../rtl/dma/kfs_dma_axi_write.sv
 ../../rtl/dma/kfs_dma.sv
+../../rtl/dma/kfs_dma_ring_view.svh
 kfs_dma_one_ring.sv
 kfs_dma_axi_write_formal.sv
 kfs_dma_formal.sv

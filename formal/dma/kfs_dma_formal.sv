@@ -16,6 +16,7 @@ module kfs_dma_formal
     input logic                               m_axi_wready,
     input logic                               m_axi_bvalid,
     input logic             [      1:0]       m_axi_bresp,
+    input logic             [      4:0]       watch_slot,
 
     // Offers of the ring left free when only one ring is instantiated
     input logic                  other_offer_valid,
@@ -230,81 +231,24 @@ module kfs_dma_formal
   end
 
   // RING VIEW
-  localparam int unsigned SLOTS = 16;
-  localparam int unsigned HEADER_WORDS = HEADER_BYTES / 16;
-  localparam logic [2:0] BURST_IDLE = 3'd0;
-  localparam logic [2:0] BURST_WRAP = 3'd1;
-  localparam logic [2:0] BURST_CALC = 3'd2;
-  localparam logic [2:0] BURST_FORM = 3'd3;
-  localparam logic [2:0] BURST_ADDR_LOW = 3'd4;
-  localparam logic [2:0] BURST_ADDR_HIGH = 3'd5;
-  localparam logic [2:0] BURST_OFFER = 3'd6;
-  localparam logic [2:0] REC_NORMAL = 3'd0;
-  localparam logic [2:0] REC_WAIT = 3'd1;
-  localparam logic [2:0] REC_DISCARD = 3'd2;
-  localparam logic [2:0] REC_DONE = 3'd5;
-  localparam logic [1:0] ERR_NONE = 2'd0;
-  localparam logic [1:0] ERR_DRAIN = 2'd1;
-  localparam logic [1:0] ERR_FLUSH = 2'd2;
+  `include "kfs_dma_ring_view.svh"
 
-  logic [RINGS-1:0]                  publish;
-  logic [RINGS-1:0]                  ring_start;
-  logic [RINGS-1:0][      4:0]       publish_ptr;
-  logic [RINGS-1:0][      4:0]       issue_ptr;
-  logic [RINGS-1:0][      4:0]       alloc_ptr;
-  logic [RINGS-1:0][      4:0]       publish_offset;
-  logic [RINGS-1:0][      4:0]       publish_next_ptr;
-  logic [RINGS-1:0][SLOTS-1:0]       slot_closed;
-  logic [RINGS-1:0][SLOTS-1:0]       slot_aborted;
-  logic [RINGS-1:0][SLOTS-1:0][19:0] slot_words;
-  logic [RINGS-1:0]                  record_open;
-  logic [RINGS-1:0][     19:0]       record_expect;
-  logic [RINGS-1:0][      2:0]       burst_state;
-  logic [RINGS-1:0][      2:0]       recovery_state;
-  logic [RINGS-1:0]                  header_phase;
-  logic [RINGS-1:0]                  burst_last;
-  logic [RINGS-1:0]                  burst_closed;
-  logic [RINGS-1:0]                  burst_aborted;
-  logic [RINGS-1:0]                  ring_offer_valid;
-  logic [RINGS-1:0][     19:0]       burst_issued;
-  logic [RINGS-1:0][     19:0]       burst_left;
-  logic [RINGS-1:0][      4:0]       burst_length;
-
-  `define KFS_DMA_RING_VIEW(R, RING) \
-  assign publish[R] = RING.publish; \
-  assign ring_start[R] = RING.start_ring; \
-  assign publish_ptr[R] = RING.publish_ptr_q; \
-  assign issue_ptr[R] = RING.issue_ptr_q; \
-  assign alloc_ptr[R] = RING.alloc_ptr_q; \
-  assign publish_offset[R] = RING.publish_offset; \
-  assign publish_next_ptr[R] = RING.publish_next_ptr; \
-  assign record_open[R] = RING.u_ingest.open_q; \
-  assign record_expect[R] = RING.u_ingest.written_q + RING.u_ingest.remaining_q; \
-  assign burst_state[R] = RING.burst_q; \
-  assign recovery_state[R] = RING.recovery_q; \
-  assign header_phase[R] = RING.header_phase_q; \
-  assign burst_last[R] = RING.last_q; \
-  assign burst_closed[R] = RING.closed_q; \
-  assign burst_aborted[R] = RING.aborted_q; \
-  assign ring_offer_valid[R] = RING.offer_valid_q; \
-  assign burst_issued[R] = RING.issued_q; \
-  assign burst_left[R] = RING.left_q; \
-  assign burst_length[R] = RING.length_q; \
-  always_comb begin \
-    for (int s = 0; s < SLOTS; s++) begin \
-      slot_closed[R][s] = RING.slot_q[s].closed; \
-      slot_aborted[R][s] = RING.slot_q[s].aborted; \
-      slot_words[R][s] = RING.slot_q[s].words; \
-    end \
-  end
+  logic [RINGS-1:0] publish;
+  logic [RINGS-1:0] ring_start;
 
   // The free ring's view repeats the ring under proof, and no property reads it
 `ifdef DMA_FORMAL_ONE_RING
   `KFS_DMA_RING_VIEW(ONE_RING, u_dma.u_ring)
   `KFS_DMA_RING_VIEW(1 - ONE_RING, u_dma.u_ring)
+
+  assign publish    = {RINGS{u_dma.u_ring.publish}};
+  assign ring_start = {RINGS{u_dma.u_ring.start_ring}};
 `else
   `KFS_DMA_RING_VIEW(0, u_dma.u_ring0)
   `KFS_DMA_RING_VIEW(1, u_dma.u_ring1)
+
+  assign publish    = {u_dma.u_ring1.publish, u_dma.u_ring0.publish};
+  assign ring_start = {u_dma.u_ring1.start_ring, u_dma.u_ring0.start_ring};
 `endif
   `undef KFS_DMA_RING_VIEW
 
@@ -421,27 +365,73 @@ module kfs_dma_formal
     tag_valid[QUEUE] = m_axi_awvalid;
   end
 
+`ifdef DMA_FORMAL_WORDS
+  // Record tags of the record-words tasks, beside the burst tags: whether the
+  // slot has not left the table since the burst was cut, the record offset
+  // of the burst's first word (payload words first) and its length
+  typedef struct packed {
+    logic       live;
+    logic [5:0] seq;
+    logic [4:0] beats;
+  } record_tag_t;
+
+  logic                    aw_live_q;
+  logic        [      5:0] aw_seq_q;
+  record_tag_t [QUEUE-1:0] record_tag_q;
+  record_tag_t [ TAGS-1:0] record_tag;
+  logic        [ TAGS-1:0] tag_passed;  // the tag's slot leaves the table in this cycle
+
+  always_comb begin
+    for (int k = 0; k < QUEUE; k++) begin
+      record_tag[k] = record_tag_q[k];
+    end
+    record_tag[QUEUE] = '{live: aw_live_q, seq: aw_seq_q, beats: 5'(m_axi_awlen) + 5'd1};
+
+    for (int k = 0; k < TAGS; k++) begin
+      tag_passed[k] = 1'b0;
+      if (CHECKED[tag[k].ring]) begin
+        if (publish[tag[k].ring]) begin
+          tag_passed[k] = 5'(tag[k].slot - publish_ptr[tag[k].ring]) <= publish_offset[tag[k].ring];
+        end else if (publish_skip[tag[k].ring]) begin
+          tag_passed[k] = tag[k].slot == publish_ptr[tag[k].ring];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_taken) begin
+      aw_seq_q  <= 6'(burst_taken[grant]);
+      aw_live_q <= 1'b1;
+    end else if (tag_passed[QUEUE]) begin
+      aw_live_q <= 1'b0;
+    end
+    for (int k = 0; k < QUEUE; k++) begin
+      if (aw_fire && 6'(k) == tag_push_index) begin
+        record_tag_q[k]      <= record_tag[QUEUE];
+        record_tag_q[k].live <= aw_live_q && !tag_passed[QUEUE];
+      end else if (b_fire) begin
+        if (k + 1 < QUEUE) begin
+          record_tag_q[k]      <= record_tag[k+1];
+          record_tag_q[k].live <= record_tag[k+1].live && !tag_passed[k+1];
+        end
+      end else begin
+        record_tag_q[k].live <= record_tag[k].live && !tag_passed[k];
+      end
+    end
+  end
+`endif
+
   // Last bursts in flight, per ring and slot. A last burst is pending while
   // its ring has offered it but not yet moved its issue pointer past the slot.
-  logic [RINGS-1:0]                       pending;
   logic [RINGS-1:0][SLOTS-1:0]            last_in_flight;
-  logic [RINGS-1:0][      4:0]            issued_slots;
-  logic [RINGS-1:0][      4:0]            allocated_slots;
   logic [RINGS-1:0][ TAGS-1:0]            last_tag;
   logic [RINGS-1:0][ TAGS-1:0][      4:0] last_distance;
   logic [RINGS-1:0][ TAGS-1:0][SLOTS-1:0] last_older;  // slots of older last bursts
   logic [RINGS-1:0][ TAGS-1:0][SLOTS-1:0] live_before;  // slots ahead of the tag's slot
-  logic [RINGS-1:0][SLOTS-1:0]            live_slots;
-  logic [RINGS-1:0]                       slot_table_ok;
-  logic [RINGS-1:0]                       slot_first;
-  logic [RINGS-1:0][      4:0]            slot_first_offset;
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      issued_slots[r] = issue_ptr[r] - publish_ptr[r];
-      allocated_slots[r] = alloc_ptr[r] - publish_ptr[r];
-      pending[r] = burst_last[r] && header_phase[r]
-                 && (burst_state[r] == BURST_CALC || burst_state[r] == BURST_FORM);
       last_in_flight[r] = '0;
       for (int k = 0; k < TAGS; k++) begin
         last_tag[r][k] = tag_valid[k] && tag[k].ring == 1'(r) && tag[k].last;
@@ -455,44 +445,6 @@ module kfs_dma_formal
         end
         if (last_tag[r][k]) begin
           last_in_flight[r][tag[k].slot[3:0]] = 1'b1;
-        end
-      end
-
-      // Slots whose last burst must be in flight
-      live_slots[r] = '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        logic [3:0] index;
-        index = publish_ptr[r][3:0] + 4'(i);
-        if ((5'(i) < issued_slots[r] && !slot_aborted[r][index])
-            || (5'(i) == issued_slots[r] && pending[r])) begin
-          live_slots[r][index] = 1'b1;
-        end
-      end
-
-      // The slot table between the pointers, and the first slot a publication
-      // may take
-      slot_table_ok[r] = 1'b1;
-      slot_first[r] = 1'b0;
-      slot_first_offset[r] = '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        logic [4:0] position;
-        logic [3:0] index;
-        position = publish_ptr[r] + 5'(i);
-        index = position[3:0];
-        if (5'(i) < allocated_slots[r]) begin
-          if (!slot_closed[r][index] && !(record_open[r] && position == alloc_ptr[r] - 5'd1)) begin
-            slot_table_ok[r] = 1'b0;
-          end
-          if (!slot_closed[r][index] && slot_aborted[r][index]) begin
-            slot_table_ok[r] = 1'b0;
-          end
-          if (slot_closed[r][index] && !slot_aborted[r][index] && slot_words[r][index] == 0) begin
-            slot_table_ok[r] = 1'b0;
-          end
-        end
-        if (5'(i) < issued_slots[r] && !slot_aborted[r][index] && !slot_first[r]) begin
-          slot_first[r] = 1'b1;
-          slot_first_offset[r] = 5'(i);
         end
       end
     end
@@ -616,21 +568,30 @@ module kfs_dma_formal
 `endif
 
   // PROPERTIES
+  // The record-words tasks take the slot tasks' proved properties and
+  // invariants as assumptions, which is sound because the slot tasks prove
+  // them for every reachable state of the same model.
+`ifdef DMA_FORMAL_LEMMAS
+  `define KFS_SLOT_CHECK assume
+`else
+  `define KFS_SLOT_CHECK assert
+`endif
+
   always_comb begin
     if (rst_n) begin
       // Outstanding-write tracking
-      assert (accepted <= 7'(AXI_OUTSTANDING_MAX));
-      assert (7'(u_dma.outstanding) == accepted + 7'(m_axi_awvalid));
-      assert (!b_fire || accepted != 0);
+      `KFS_SLOT_CHECK(accepted <= 7'(AXI_OUTSTANDING_MAX));
+      `KFS_SLOT_CHECK(7'(u_dma.outstanding) == accepted + 7'(m_axi_awvalid));
+      `KFS_SLOT_CHECK(!b_fire || accepted != 0);
 
       // Slot rule
       for (int r = 0; r < RINGS; r++) begin
         if (CHECKED[r] && publish[r]) begin
-          assert (b_okay && slot_ready[r]);
+          `KFS_SLOT_CHECK(b_okay && slot_ready[r]);
         end
       end
     end else begin
-      assert (!m_axi_awvalid && !m_axi_wvalid);
+      `KFS_SLOT_CHECK(!m_axi_awvalid && !m_axi_wvalid);
     end
   end
 
@@ -653,7 +614,20 @@ module kfs_dma_formal
       assume (!m_axi_awready);
     end
     if (rst_n) begin
-      assert (accepted <= 7'(`DMA_FORMAL_OUTSTANDING_MAX));
+      `KFS_SLOT_CHECK(accepted <= 7'(`DMA_FORMAL_OUTSTANDING_MAX));
+    end
+  end
+`endif
+
+  // BURST CUT
+  // In the record tasks the cut distance to the next 4 KB boundary is free,
+  // but never zero and never past the boundary, so bursts may end early but
+  // never cross it. The slot tasks leave it free, which includes this.
+`ifdef DMA_FORMAL_ATOMIC
+  always_comb begin
+    if (rst_n && u_dma.u_ring.burst_q == BURST_FORM) begin
+      assume (u_dma.u_ring.boundary_q != 0
+              && u_dma.u_ring.boundary_q <= 9'd256 - 9'(u_dma.u_ring.position_q[7:0]));
     end
   end
 `endif
@@ -664,26 +638,28 @@ module kfs_dma_formal
   always_comb begin
     if (rst_n) begin
       // Write master
-      assert (u_dma.outstanding <= 6'(AXI_OUTSTANDING_MAX));
-      assert (completed <= accepted);
-      assert (write_wr_ptr == response_wr_ptr);
-      assert (u_dma.u_axi_write.response_empty_q == (response_wr_ptr == response_rd_ptr));
-      assert (7'(responses_due) == accepted);
-      assert (accepted - completed == lasts_waiting);
-      assert (5'(u_dma.u_axi_write.out_count_q) + 5'(inflight) <= 5'd8);
-      assert (u_dma.u_axi_write.out_wr_ptr_q - u_dma.u_axi_write.out_rd_ptr_q
+      `KFS_SLOT_CHECK(u_dma.outstanding <= 6'(AXI_OUTSTANDING_MAX));
+      `KFS_SLOT_CHECK(completed <= accepted);
+      `KFS_SLOT_CHECK(write_wr_ptr == response_wr_ptr);
+      `KFS_SLOT_CHECK(u_dma.u_axi_write.response_empty_q == (response_wr_ptr == response_rd_ptr));
+      `KFS_SLOT_CHECK(7'(responses_due) == accepted);
+      `KFS_SLOT_CHECK(accepted - completed == lasts_waiting);
+      `KFS_SLOT_CHECK(5'(u_dma.u_axi_write.out_count_q) + 5'(inflight) <= 5'd8);
+      `KFS_SLOT_CHECK(
+          u_dma.u_axi_write.out_wr_ptr_q - u_dma.u_axi_write.out_rd_ptr_q
               == u_dma.u_axi_write.out_count_q[2:0]);
       if (error_state[1]) begin
-        assert (accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
+        `KFS_SLOT_CHECK(accepted == 0 && !m_axi_awvalid && lasts_waiting == 0 && !m_axi_wvalid);
       end
       if (youngest_beat_open) begin
-        assert (u_dma.u_axi_write.burst_active_q);
+        `KFS_SLOT_CHECK(u_dma.u_axi_write.burst_active_q);
       end
 
       // The tags follow the write master's response queue
       for (int k = 0; k < QUEUE; k++) begin
         if (tag_valid[k]) begin
-          assert (tag[k].ring == response_ring[5'(response_rd_ptr[4:0] + 5'(k))]
+          `KFS_SLOT_CHECK(
+              tag[k].ring == response_ring[5'(response_rd_ptr[4:0] + 5'(k))]
                   && tag[k].last == response_last[5'(response_rd_ptr[4:0] + 5'(k))]);
         end
       end
@@ -692,103 +668,285 @@ module kfs_dma_formal
         if (!CHECKED[r]) continue;
 
         // Slot table
-        assert (allocated_slots[r] <= 5'(SLOTS));
-        if (recovery_state[r] != REC_DISCARD) begin
-          assert (issued_slots[r] <= allocated_slots[r]);
-        end
-        assert (slot_table_ok[r]);
-        if (record_open[r]) begin
-          assert (record_expect[r] != 0);
-          assert (alloc_ptr[r] != issue_ptr[r]);
-          assert (!slot_closed[r][4'(alloc_ptr[r][3:0]-4'd1)]);
-          assert (slot_words[r][4'(alloc_ptr[r][3:0]-4'd1)] == record_expect[r]);
-        end
+        `KFS_SLOT_CHECK(slot_window_ok[r]);
+        `KFS_SLOT_CHECK(slot_table_ok[r]);
+        `KFS_SLOT_CHECK(open_record_ok[r]);
 
         // Burst former
-        assert (burst_state[r] <= BURST_OFFER);
-        assert (ring_offer_valid[r] == (burst_state[r] == BURST_OFFER));
+        `KFS_SLOT_CHECK(burst_state[r] <= BURST_OFFER);
+        `KFS_SLOT_CHECK(ring_offer_valid[r] == (burst_state[r] == BURST_OFFER));
         if (burst_state[r] != BURST_IDLE) begin
-          assert (issued_slots[r] < allocated_slots[r]);
+          `KFS_SLOT_CHECK(issued_slots[r] < allocated_slots[r]);
         end
         if (burst_state[r] inside {BURST_FORM, BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
           if (burst_closed[r]) begin
-            assert (slot_closed[r][issue_ptr[r][3:0]]
+            `KFS_SLOT_CHECK(
+                slot_closed[r][issue_ptr[r][3:0]]
                     && burst_aborted[r] == slot_aborted[r][issue_ptr[r][3:0]]);
           end else begin
-            assert (!burst_aborted[r]);
+            `KFS_SLOT_CHECK(!burst_aborted[r]);
           end
         end
         if (burst_state[r] == BURST_WRAP) begin
-          assert (!header_phase[r] && burst_issued[r] == 0);
+          `KFS_SLOT_CHECK(!header_phase[r] && burst_issued[r] == 0);
         end
         if (header_phase[r] && burst_state[r] != BURST_IDLE) begin
-          assert (slot_closed[r][issue_ptr[r][3:0]] && !slot_aborted[r][issue_ptr[r][3:0]]);
+          `KFS_SLOT_CHECK(slot_closed[r][issue_ptr[r][3:0]] && !slot_aborted[r][issue_ptr[r][3:0]]);
           if (burst_state[r] == BURST_ADDR_LOW) begin
-            assert (21'(burst_issued[r]) + 21'(burst_length[r]) <= 21'(HEADER_WORDS));
-            assert (burst_last[r] == (burst_issued[r] + 20'(burst_length[r]) == 20'(HEADER_WORDS)));
+            `KFS_SLOT_CHECK(21'(burst_issued[r]) + 21'(burst_length[r]) <= 21'(HEADER_WORDS));
+            `KFS_SLOT_CHECK(
+                burst_last[r] == (burst_issued[r] + 20'(burst_length[r]) == 20'(HEADER_WORDS)));
           end else begin
-            assert (burst_issued[r] <= 20'(HEADER_WORDS));
-            assert (burst_last[r] == (burst_issued[r] == 20'(HEADER_WORDS)));
+            `KFS_SLOT_CHECK(burst_issued[r] <= 20'(HEADER_WORDS));
+            `KFS_SLOT_CHECK(burst_last[r] == (burst_issued[r] == 20'(HEADER_WORDS)));
           end
           if (burst_state[r] inside {BURST_FORM, BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
-            assert (burst_closed[r] && !burst_aborted[r]);
+            `KFS_SLOT_CHECK(burst_closed[r] && !burst_aborted[r]);
           end
           if (burst_state[r] == BURST_FORM) begin
-            assert (burst_left[r] == 20'(HEADER_WORDS) - burst_issued[r]);
+            `KFS_SLOT_CHECK(burst_left[r] == 20'(HEADER_WORDS) - burst_issued[r]);
           end
         end
         if (!header_phase[r]) begin
           if (burst_state[r] inside {BURST_ADDR_LOW, BURST_ADDR_HIGH, BURST_OFFER}) begin
-            assert (!burst_last[r]);
+            `KFS_SLOT_CHECK(!burst_last[r]);
           end
           if (burst_state[r] != BURST_IDLE && burst_issued[r] != 0) begin
-            assert (!burst_last[r]);
+            `KFS_SLOT_CHECK(!burst_last[r]);
           end
           if (burst_state[r] == BURST_FORM && burst_closed[r]) begin
-            assert (burst_left[r] == slot_words[r][issue_ptr[r][3:0]] - burst_issued[r]);
+            `KFS_SLOT_CHECK(burst_left[r] == slot_words[r][issue_ptr[r][3:0]] - burst_issued[r]);
           end
         end
 
         // Recovery
-        assert (recovery_state[r] <= REC_DONE);
+        `KFS_SLOT_CHECK(recovery_state[r] <= REC_DONE);
         if (recovery_state[r] != REC_NORMAL) begin
-          assert (burst_state[r] == BURST_IDLE && !record_open[r]);
+          `KFS_SLOT_CHECK(burst_state[r] == BURST_IDLE && !record_open[r]);
         end
         if (recovery_state[r] > REC_DISCARD) begin
-          assert (allocated_slots[r] == 0 && issued_slots[r] == 0);
+          `KFS_SLOT_CHECK(allocated_slots[r] == 0 && issued_slots[r] == 0);
         end
         case (error_state)
-          ERR_NONE:  assert (recovery_state[r] == REC_NORMAL || recovery_state[r] == REC_DONE);
-          ERR_DRAIN: assert (recovery_state[r] == REC_NORMAL || recovery_state[r] == REC_WAIT);
-          ERR_FLUSH: assert (recovery_state[r] == REC_WAIT);
-          default:   assert (recovery_state[r] >= REC_DISCARD);
+          ERR_NONE:
+          `KFS_SLOT_CHECK(recovery_state[r] == REC_NORMAL || recovery_state[r] == REC_DONE);
+          ERR_DRAIN:
+          `KFS_SLOT_CHECK(recovery_state[r] == REC_NORMAL || recovery_state[r] == REC_WAIT);
+          ERR_FLUSH: `KFS_SLOT_CHECK(recovery_state[r] == REC_WAIT);
+          default: `KFS_SLOT_CHECK(recovery_state[r] >= REC_DISCARD);
         endcase
 
         // Last bursts in flight match the issued slots that are not aborted,
         // in slot order, and a pending last burst has not had its data sent
         if (error_state == ERR_NONE) begin
-          assert (last_in_flight[r] == live_slots[r]);
+          `KFS_SLOT_CHECK(last_in_flight[r] == live_slots[r]);
           for (int k = 0; k < TAGS; k++) begin
             if (last_tag[r][k]) begin
-              assert (last_distance[r][k] < issued_slots[r]
+              `KFS_SLOT_CHECK(
+                  last_distance[r][k] < issued_slots[r]
                       || (last_distance[r][k] == issued_slots[r] && pending[r]));
-              assert (slot_closed[r][tag[k].slot[3:0]] && !slot_aborted[r][tag[k].slot[3:0]]);
+              `KFS_SLOT_CHECK(
+                  slot_closed[r][tag[k].slot[3:0]] && !slot_aborted[r][tag[k].slot[3:0]]);
               for (int j = k + 1; j < TAGS; j++) begin
                 if (last_tag[r][j]) begin
-                  assert (last_distance[r][k] < last_distance[r][j]);
+                  `KFS_SLOT_CHECK(last_distance[r][k] < last_distance[r][j]);
                 end
               end
               // Every slot ahead of it whose last burst is due has that burst
               // further ahead in the queue
-              assert ((live_slots[r] & live_before[r][k] & ~last_older[r][k]) == '0);
+              `KFS_SLOT_CHECK((live_slots[r] & live_before[r][k] & ~last_older[r][k]) == '0);
             end
           end
           if (pending[r]) begin
-            assert ((m_axi_awvalid && aw_ring == 1'(r) && aw_last && aw_slot_q == issue_ptr[r])
+            `KFS_SLOT_CHECK(
+                (m_axi_awvalid && aw_ring == 1'(r) && aw_last && aw_slot_q == issue_ptr[r])
                     || (burst_state[r] == BURST_FORM && queued != 0
-                        && tag[5'(responses_due - 6'd1)] == tag_t
-'{ring: 1'(r), last: 1'b1, slot: issue_ptr[r]}
-            ));
+                        && tag[5'(responses_due-6'd1)] == tag_t
+'{ring: 1'(r), last: 1'b1, slot: issue_ptr[r]}));
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  `undef KFS_SLOT_CHECK
+
+`ifdef DMA_FORMAL_ATOMIC
+  // RECORD PLACEMENT
+  // The record tasks prove the chain of held records first, then the burst
+  // addresses and then the word counts, and each takes the groups proved
+  // before it as assumptions.
+`ifdef DMA_FORMAL_CHAIN_LEMMAS
+  `define KFS_CHAIN_CHECK assume
+`else
+  `define KFS_CHAIN_CHECK assert
+`endif
+`ifdef DMA_FORMAL_BURST_LEMMAS
+  `define KFS_BURST_CHECK assume
+`else
+  `define KFS_BURST_CHECK assert
+`endif
+
+  localparam int unsigned WATCH_RING = ONE_RING;
+  localparam int unsigned WORDS_MAX = (`DMA_FORMAL_LENGTH_MAX + 15) / 16;
+
+  logic slot_bound_ok;  // every good record held has at most WORDS_MAX words
+
+  always_comb begin
+    slot_bound_ok = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic [3:0] index;
+      index = publish_ptr[WATCH_RING][3:0] + 4'(i);
+      if (5'(i) < allocated_slots[WATCH_RING] && !slot_aborted[WATCH_RING][index]
+          && slot_words[WATCH_RING][index] > 20'(WORDS_MAX - HEADER_WORDS)) begin
+        slot_bound_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !rst_q) begin
+      // First cycle after reset
+      `KFS_CHAIN_CHECK(
+          allocated_slots[WATCH_RING] == 0 && issued_slots[WATCH_RING] == 0
+              && burst_state[WATCH_RING] == BURST_IDLE && !record_open[WATCH_RING]
+              && recovery_state[WATCH_RING] == REC_NORMAL && head_words[WATCH_RING] == 0
+              && reserve_words[WATCH_RING] == 0 && !u_dma.u_ring.enable_q
+              && !u_dma.u_ring.active_q && !u_dma.u_ring.u_ingest.reload_s1_q
+              && !u_dma.u_ring.u_ingest.reload_s2_q && responses_due == 0 && !m_axi_awvalid
+              && error_state == ERR_NONE);
+    end
+    if (rst_n) begin
+      `KFS_CHAIN_CHECK(u_dma.u_ring.tail_words_q < 28'd256);
+      `KFS_CHAIN_CHECK(u_dma.u_ring.u_ingest.length_words_s1 <= 21'(WORDS_MAX));
+    end
+    if (rst_n && rst_q) begin
+      // Ring settings
+      `KFS_CHAIN_CHECK(
+          size_words[WATCH_RING] == 28'd256 && ring_base[WATCH_RING] == 52'(WATCH_RING + 1));
+
+      // Placement
+      if (publish[WATCH_RING]) begin
+        `KFS_CHAIN_CHECK(publish_span_ok[WATCH_RING]);
+      end
+
+      // Invariants
+      `KFS_CHAIN_CHECK(slot_chain_ok[WATCH_RING]);
+      `KFS_CHAIN_CHECK(slot_bound_ok);
+    end
+
+`ifdef DMA_FORMAL_BURSTS
+    if (rst_n && rst_q) begin
+      if (u_dma.offer_accept[WATCH_RING]) begin
+        `KFS_BURST_CHECK(burst_offer_ok[WATCH_RING]);
+      end
+      `KFS_BURST_CHECK(burst_position_ok[WATCH_RING]);
+    end
+`endif
+  end
+  `undef KFS_CHAIN_CHECK
+  `undef KFS_BURST_CHECK
+`endif
+
+`ifdef DMA_FORMAL_WORDS
+  // RECORD WORDS
+  // One free slot pointer of the ring under proof is followed. Its count
+  // holds the record words answered OKAY since the slot was allocated, and
+  // the live tags of the slot carry on from that count in record order.
+  logic [4:0] watch_slot_first;
+  logic [5:0] watch_done_q;  // words answered OKAY
+  logic [3:0] watch_index;
+  logic [4:0] watch_distance;
+  logic [5:0] watch_total;
+  logic [5:0] watch_expect;  // words answered or in flight
+  logic       watch_order_ok;
+  logic       watch_last_ok;
+  logic       watch_bound_ok;
+  logic       live_window_ok;
+  logic       last_live_ok;
+
+  assign watch_index    = watch_slot[3:0];
+  assign watch_distance = watch_slot - publish_ptr[WATCH_RING];
+  assign watch_total    = 6'(slot_words[WATCH_RING][watch_index]) + 6'(HEADER_WORDS);
+
+  always_ff @(posedge clk) begin
+    watch_slot_first <= watch_slot;
+    if (slot_alloc[WATCH_RING] && alloc_ptr[WATCH_RING] == watch_slot) begin
+      watch_done_q <= '0;
+    end else if (b_okay && tag_valid[0] && record_tag[0].live && tag[0].ring == 1'(WATCH_RING)
+                 && tag[0].slot == watch_slot) begin
+      watch_done_q <= watch_done_q + 6'(record_tag[0].beats);
+    end
+  end
+
+  always_comb begin
+    if (reset_count != 2'd0) begin
+      assume (watch_slot == watch_slot_first);
+    end
+  end
+
+  always_comb begin
+    watch_expect   = watch_done_q;
+    watch_order_ok = 1'b1;
+    watch_last_ok  = 1'b1;
+    watch_bound_ok = watch_done_q <= watch_total;
+    live_window_ok = 1'b1;
+    last_live_ok   = 1'b1;
+    for (int k = 0; k < TAGS; k++) begin
+      if (tag_valid[k] && tag[k].ring == 1'(WATCH_RING)) begin
+        logic [4:0] distance;
+        distance = tag[k].slot - publish_ptr[WATCH_RING];
+        if (record_tag[k].live && !(distance < issued_slots[WATCH_RING]
+            || (distance == issued_slots[WATCH_RING] && burst_state[WATCH_RING] != BURST_IDLE))) begin
+          live_window_ok = 1'b0;
+        end
+        if (tag[k].last && !record_tag[k].live) begin
+          last_live_ok = 1'b0;
+        end
+        if (record_tag[k].live && tag[k].slot == watch_slot) begin
+          if (record_tag[k].seq != watch_expect) begin
+            watch_order_ok = 1'b0;
+          end
+          if (tag[k].last != (record_tag[k].seq + 6'(record_tag[k].beats) == watch_total)) begin
+            watch_last_ok = 1'b0;
+          end
+          if (7'(record_tag[k].seq) + 7'(record_tag[k].beats) > 7'(watch_total)) begin
+            watch_bound_ok = 1'b0;
+          end
+          watch_expect = watch_expect + 6'(record_tag[k].beats);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && rst_q) begin
+      // Publication words
+      if (publish[WATCH_RING] && publish_next_ptr[WATCH_RING] == watch_slot) begin
+        assert (tag_valid[0] && record_tag[0].live && tag[0].ring == 1'(WATCH_RING)
+                && tag[0].slot == watch_slot
+                && 21'(watch_done_q) + 21'(record_tag[0].beats)
+                   == 21'(slot_words[WATCH_RING][watch_index]) + 21'(HEADER_WORDS));
+      end
+
+      // Record words
+      if (error_state == ERR_NONE) begin
+        assert (live_window_ok);
+        assert (last_live_ok);
+        if (watch_distance < allocated_slots[WATCH_RING]) begin
+          if (watch_distance < issued_slots[WATCH_RING]) begin
+            if (!slot_aborted[WATCH_RING][watch_index]) begin
+              assert (watch_order_ok && watch_last_ok && watch_bound_ok
+                      && watch_expect == watch_total);
+            end
+          end else if (watch_distance == issued_slots[WATCH_RING]) begin
+            assert (watch_order_ok && watch_expect == 6'(burst_taken[WATCH_RING]));
+            if (!slot_aborted[WATCH_RING][watch_index]) begin
+              assert (watch_last_ok && watch_bound_ok);
+            end
+          end else begin
+            assert (watch_done_q == 0);
           end
         end
       end

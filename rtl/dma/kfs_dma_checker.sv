@@ -236,79 +236,22 @@ module kfs_dma_checker
   // RING VIEW
   // The slot table, burst former and recovery state of both rings, and the
   // write engine, read by hierarchical reference.
-  localparam int unsigned SLOTS = 16;
-  localparam int unsigned HEADER_WORDS = HEADER_BYTES / 16;
-  localparam logic [2:0] BURST_IDLE = 3'd0;
-  localparam logic [2:0] BURST_WRAP = 3'd1;
-  localparam logic [2:0] BURST_CALC = 3'd2;
-  localparam logic [2:0] BURST_FORM = 3'd3;
-  localparam logic [2:0] BURST_ADDR_LOW = 3'd4;
-  localparam logic [2:0] BURST_ADDR_HIGH = 3'd5;
-  localparam logic [2:0] BURST_OFFER = 3'd6;
-  localparam logic [2:0] REC_NORMAL = 3'd0;
-  localparam logic [2:0] REC_WAIT = 3'd1;
-  localparam logic [2:0] REC_DISCARD = 3'd2;
-  localparam logic [2:0] REC_DONE = 3'd5;
-  localparam logic [1:0] ERR_NONE = 2'd0;
-  localparam logic [1:0] ERR_DRAIN = 2'd1;
-  localparam logic [1:0] ERR_FLUSH = 2'd2;
+  `include "kfs_dma_ring_view.svh"
 
-  logic [RINGS-1:0][      4:0]       publish_ptr;
-  logic [RINGS-1:0][      4:0]       issue_ptr;
-  logic [RINGS-1:0][      4:0]       alloc_ptr;
-  logic [RINGS-1:0][      4:0]       publish_next_ptr;
-  logic [RINGS-1:0][SLOTS-1:0]       slot_closed;
-  logic [RINGS-1:0][SLOTS-1:0]       slot_aborted;
-  logic [RINGS-1:0][SLOTS-1:0][19:0] slot_words;
-  logic [RINGS-1:0]                  record_open;
-  logic [RINGS-1:0][     19:0]       record_expect;
-  logic [RINGS-1:0][      2:0]       burst_state;
-  logic [RINGS-1:0][      2:0]       recovery_state;
-  logic [RINGS-1:0]                  header_phase;
-  logic [RINGS-1:0]                  burst_last;
-  logic [RINGS-1:0]                  burst_closed;
-  logic [RINGS-1:0]                  burst_aborted;
-  logic [RINGS-1:0]                  ring_offer_valid;
-  logic [RINGS-1:0][     19:0]       burst_issued;
-  logic [RINGS-1:0][     19:0]       burst_left;
-  logic [RINGS-1:0][      4:0]       burst_length;
-
-  `define KFS_DMA_CHECKER_RING_VIEW(R, RING) \
-  assign publish_ptr[R] = RING.publish_ptr_q; \
-  assign issue_ptr[R] = RING.issue_ptr_q; \
-  assign alloc_ptr[R] = RING.alloc_ptr_q; \
-  assign publish_next_ptr[R] = RING.publish_next_ptr; \
-  assign record_open[R] = RING.u_ingest.open_q; \
-  assign record_expect[R] = RING.u_ingest.written_q + RING.u_ingest.remaining_q; \
-  assign burst_state[R] = RING.burst_q; \
-  assign recovery_state[R] = RING.recovery_q; \
-  assign header_phase[R] = RING.header_phase_q; \
-  assign burst_last[R] = RING.last_q; \
-  assign burst_closed[R] = RING.closed_q; \
-  assign burst_aborted[R] = RING.aborted_q; \
-  assign ring_offer_valid[R] = RING.offer_valid_q; \
-  assign burst_issued[R] = RING.issued_q; \
-  assign burst_left[R] = RING.left_q; \
-  assign burst_length[R] = RING.length_q; \
-  always_comb begin \
-    for (int s = 0; s < SLOTS; s++) begin \
-      slot_closed[R][s] = RING.slot_q[s].closed; \
-      slot_aborted[R][s] = RING.slot_q[s].aborted; \
-      slot_words[R][s] = RING.slot_q[s].words; \
-    end \
-  end
-
-  `KFS_DMA_CHECKER_RING_VIEW(0, kfs_dma.u_ring0)
-  `KFS_DMA_CHECKER_RING_VIEW(1, kfs_dma.u_ring1)
-  `undef KFS_DMA_CHECKER_RING_VIEW
+  `KFS_DMA_RING_VIEW(0, kfs_dma.u_ring0)
+  `KFS_DMA_RING_VIEW(1, kfs_dma.u_ring1)
+  `undef KFS_DMA_RING_VIEW
 
   // PUBLICATION
   // Every burst carries its ring and last flag in AW order, so the response
-  // that publishes can be checked against the burst it answers.
+  // that publishes can be checked against the burst it answers. The queue is
+  // kept in the written-word block below.
   typedef struct packed {
     logic                  ring;
     logic                  last;
-    logic [4:0]            slot;  // publish-order pointer of the record slot
+    logic [4:0]            slot;        // publish-order pointer of the record slot
+    logic [31:0]           generation;  // allocations of the slot's entry before this record
+    logic [20:0]           seq;         // record offset of the first word, payload words first
     logic [7:0]            len;
     logic [AXI_ADDR_W-1:0] addr;
   } burst_tag_t;
@@ -319,16 +262,8 @@ module kfs_dma_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      response_tags.delete();
       error_since_flush <= 1'b0;
     end else begin
-      if (m_axi_awvalid && m_axi_awready) begin
-        response_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
-                                slot: address_tag.slot, len: m_axi_awlen, addr: m_axi_awaddr});
-      end
-      if (m_axi_bvalid && m_axi_bready && response_tags.size() != 0) begin
-        void'(response_tags.pop_front());
-      end
       if (m_axi_bvalid && m_axi_bready && (m_axi_bresp[1] || stray_response)) begin
         error_since_flush <= 1'b1;
       end else if (flush) begin
@@ -342,6 +277,8 @@ module kfs_dma_checker
       address_tag.ring <= offer_accept[1];
       address_tag.last <= offer_last[offer_accept[1]];
       address_tag.slot <= issue_ptr[offer_accept[1]];
+      address_tag.generation <= slot_generation[offer_accept[1]][issue_ptr[offer_accept[1]][3:0]];
+      address_tag.seq <= burst_taken[offer_accept[1]];
     end
   end
 
@@ -387,12 +324,6 @@ module kfs_dma_checker
     end
   end
 
-  logic [RINGS-1:0]            pending;
-  logic [RINGS-1:0][      4:0] issued_slots;
-  logic [RINGS-1:0][      4:0] allocated_slots;
-  logic [RINGS-1:0]            slot_window_ok;
-  logic [RINGS-1:0]            slot_table_ok;
-  logic [RINGS-1:0]            open_record_ok;
   logic [RINGS-1:0]            burst_state_ok;
   logic [RINGS-1:0]            burst_sample_ok;
   logic [RINGS-1:0]            header_count_ok;
@@ -404,7 +335,6 @@ module kfs_dma_checker
   logic [RINGS-1:0]            last_cover_ok;
   logic [RINGS-1:0]            pending_place_ok;
   logic [RINGS-1:0][SLOTS-1:0] last_in_flight;
-  logic [RINGS-1:0][SLOTS-1:0] live_slots;
   logic [RINGS-1:0]            last_ahead_ok;
   logic [RINGS-1:0]            publish_target_ready;
 
@@ -412,60 +342,21 @@ module kfs_dma_checker
     flight_tags = response_tags;
     if (aw_tag_valid) begin
       flight_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
-                            slot: address_tag.slot, len: m_axi_awlen, addr: m_axi_awaddr});
+                            slot: address_tag.slot, generation: address_tag.generation,
+                            seq: address_tag.seq, len: m_axi_awlen, addr: m_axi_awaddr});
     end
   end
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      logic       first_found;
-      logic [4:0] first_offset;
       logic       seen;
       logic [4:0] distance_last;
-
-      issued_slots[r] = issue_ptr[r] - publish_ptr[r];
-      allocated_slots[r] = alloc_ptr[r] - publish_ptr[r];
-      pending[r] = burst_last[r] && header_phase[r]
-                 && (burst_state[r] == BURST_CALC || burst_state[r] == BURST_FORM);
-
-      // Slot table between the pointers
-      slot_window_ok[r] = allocated_slots[r] <= 5'(SLOTS)
-          && (recovery_state[r] == REC_DISCARD || issued_slots[r] <= allocated_slots[r]);
-      slot_table_ok[r] = 1'b1;
-      first_found = 1'b0;
-      first_offset = '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        logic [4:0] position;
-        logic [3:0] index;
-        position = publish_ptr[r] + 5'(i);
-        index = position[3:0];
-        if (5'(i) < allocated_slots[r]) begin
-          if (!slot_closed[r][index] && !(record_open[r] && position == alloc_ptr[r] - 5'd1)) begin
-            slot_table_ok[r] = 1'b0;
-          end
-          if (!slot_closed[r][index] && slot_aborted[r][index]) begin
-            slot_table_ok[r] = 1'b0;
-          end
-          if (slot_closed[r][index] && !slot_aborted[r][index] && slot_words[r][index] == 0) begin
-            slot_table_ok[r] = 1'b0;
-          end
-        end
-        if (5'(i) < issued_slots[r] && !slot_aborted[r][index] && !first_found) begin
-          first_found  = 1'b1;
-          first_offset = 5'(i);
-        end
-      end
-      // The burst former cuts an open record against its slot's expected
-      // words, so they must match the ingest's own count
-      open_record_ok[r] = !record_open[r]
-          || (record_expect[r] != 0 && alloc_ptr[r] != issue_ptr[r]
-              && !slot_closed[r][4'(alloc_ptr[r][3:0] - 4'd1)]
-              && slot_words[r][4'(alloc_ptr[r][3:0] - 4'd1)] == record_expect[r]);
 
       // The publication takes the first issued slot that is not aborted, so
       // every slot it passes over is aborted, and the response is the last
       // burst cut from that slot
-      publish_target_ready[r] = first_found && publish_next_ptr[r] == publish_ptr[r] + first_offset
+      publish_target_ready[r] = slot_first[r]
+          && publish_next_ptr[r] == publish_ptr[r] + slot_first_offset[r]
           && slot_closed[r][publish_next_ptr[r][3:0]] && response_tags.size() != 0
           && response_tags[0].slot == publish_next_ptr[r];
 
@@ -538,15 +429,6 @@ module kfs_dma_checker
       last_order_ok[r] = 1'b1;
       seen = 1'b0;
       distance_last = '0;
-      live_slots[r] = '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        logic [4:0] position;
-        position = publish_ptr[r] + 5'(i);
-        if ((5'(i) < issued_slots[r] && !slot_aborted[r][position[3:0]])
-            || (5'(i) == issued_slots[r] && pending[r])) begin
-          live_slots[r][position[3:0]] = 1'b1;
-        end
-      end
       last_ahead_ok[r] = 1'b1;
       foreach (flight_tags[k]) begin
         logic [4:0] distance;
@@ -651,6 +533,132 @@ module kfs_dma_checker
   end
 
 
+  // RECORD WORDS
+  // Each slot entry counts the words of its record answered OKAY since the
+  // record was admitted. A tag is live while its slot entry holds the record
+  // it was cut from, and the live tags of a record continue that count in
+  // record order, payload words first.
+  int unsigned             slot_generation   [RINGS][SLOTS];
+  int unsigned             okay_words        [RINGS][SLOTS];
+  logic                    response_live;
+  logic                    response_order_ok;
+  logic        [RINGS-1:0] publish_words_ok;
+  logic        [RINGS-1:0] record_words_ok;
+  logic        [RINGS-1:0] burst_offer_taken;
+
+  assign burst_offer_taken = offer_accept;
+
+  always_comb begin
+    response_live = response_tags.size() != 0
+        && response_tags[0].generation == slot_generation[response_tags[0].ring][response_tags[0].slot[3:0]]
+        && 5'(response_tags[0].slot - publish_ptr[response_tags[0].ring])
+           < allocated_slots[response_tags[0].ring];
+    response_order_ok = !(m_axi_bvalid && m_axi_bready && !m_axi_bresp[1] && response_live
+        && error_state == ERR_NONE)
+        || 32'(response_tags[0].seq) == okay_words[response_tags[0].ring][response_tags[0].slot[3:0]];
+    for (int r = 0; r < RINGS; r++) begin
+      publish_words_ok[r] = response_live && response_tags[0].ring == 1'(r)
+          && response_tags[0].slot == publish_next_ptr[r]
+          && okay_words[r][publish_next_ptr[r][3:0]] + 32'(response_tags[0].len) + 1
+             == 32'(slot_words[r][publish_next_ptr[r][3:0]]) + HEADER_WORDS;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < RINGS; r++) begin
+        for (int i = 0; i < SLOTS; i++) begin
+          slot_generation[r][i] <= 0;
+        end
+      end
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (slot_alloc[r]) begin
+          slot_generation[r][alloc_ptr[r][3:0]] <= slot_generation[r][alloc_ptr[r][3:0]] + 1;
+        end
+      end
+    end
+  end
+
+  // Words answered and in flight of every held record, against the words
+  // the burst former has cut from it
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      record_words_ok[r] = 1'b1;
+      foreach (flight_tags[k]) begin
+        logic [4:0] distance;
+        distance = flight_tags[k].slot - publish_ptr[r];
+        if (flight_tags[k].ring == 1'(r)
+            && flight_tags[k].generation == slot_generation[r][flight_tags[k].slot[3:0]]
+            && distance < allocated_slots[r]
+            && !(distance < issued_slots[r]
+                 || (distance == issued_slots[r] && burst_state[r] != BURST_IDLE))) begin
+          record_words_ok[r] = 1'b0;
+        end
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        logic [ 4:0] position;
+        logic [ 3:0] index;
+        logic [31:0] expect_words;
+        logic [31:0] total;
+        position = publish_ptr[r] + 5'(i);
+        index = position[3:0];
+        expect_words = okay_words[r][index];
+        total = 32'(slot_words[r][index]) + HEADER_WORDS;
+        if (5'(i) < allocated_slots[r]) begin
+          foreach (flight_tags[k]) begin
+            if (flight_tags[k].ring == 1'(r) && flight_tags[k].slot == position
+                && flight_tags[k].generation == slot_generation[r][index]) begin
+              if (32'(flight_tags[k].seq) != expect_words) begin
+                record_words_ok[r] = 1'b0;
+              end
+              if (!slot_aborted[r][index] && flight_tags[k].last
+                  != (expect_words + 32'(flight_tags[k].len) + 1 == total)) begin
+                record_words_ok[r] = 1'b0;
+              end
+              expect_words = expect_words + 32'(flight_tags[k].len) + 1;
+            end
+          end
+          if (5'(i) < issued_slots[r]) begin
+            if (!slot_aborted[r][index] && expect_words != total) begin
+              record_words_ok[r] = 1'b0;
+            end
+          end else if (5'(i) == issued_slots[r]) begin
+            if (expect_words != 32'(burst_taken[r])) begin
+              record_words_ok[r] = 1'b0;
+            end
+          end else if (expect_words != 0) begin
+            record_words_ok[r] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) response_order_ok);
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_records
+    a_slot_chain :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_chain_ok[r]);
+
+    a_burst_position :
+    assert property (@(posedge clk) disable iff (!rst_n) burst_position_ok[r]);
+
+    a_burst_offer :
+    assert property (@(posedge clk) disable iff (!rst_n) burst_offer_taken[r] |-> burst_offer_ok[r]);
+
+    a_record_words :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        error_state == ERR_NONE |-> record_words_ok[r]);
+
+    a_publish_words :
+    assert property (@(posedge clk) disable iff (!rst_n) publish[r] |-> publish_words_ok[r]);
+
+    a_publish_span :
+    assert property (@(posedge clk) disable iff (!rst_n) publish[r] |-> publish_span_ok[r]);
+  end
+
   // Each ring word is marked when a write of it returns OKAY, and unmarked
   // when a record that holds it is admitted and when it is published. Every
   // word that head passes must be marked.
@@ -674,8 +682,12 @@ module kfs_dma_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      response_tags.delete();
       for (int r = 0; r < RINGS; r++) begin
         written[r].delete();
+        for (int i = 0; i < SLOTS; i++) begin
+          okay_words[r][i] <= 0;
+        end
       end
       published_unwritten <= '0;
       head_move_q         <= '0;
@@ -705,11 +717,38 @@ module kfs_dma_checker
           end
         end
       end
-      if (m_axi_bvalid && m_axi_bready && !m_axi_bresp[1] && response_tags.size() != 0) begin
+      if (m_axi_bvalid && m_axi_bready && !m_axi_bresp[1] && accepted != 0) begin
         for (int unsigned i = 0; i <= response_tags[0].len; i++) begin
           written[response_tags[0].ring][32'((response_tags[0].addr
               - {ring[response_tags[0].ring].base, 12'b0}) >> 4) + i] = 1'b1;
         end
+      end
+
+      // Record words of the answered burst. This is the only block that
+      // reads or changes the response queue at the clock edge, and it takes
+      // the answered tag off after every read, because a queue changes at
+      // once and a block scheduled later would see the next tag.
+      for (int r = 0; r < RINGS; r++) begin
+        if (slot_alloc[r]) begin
+          okay_words[r][alloc_ptr[r][3:0]] <= 0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && accepted != 0) begin
+        if (!m_axi_bresp[1]
+            && response_tags[0].generation
+               == slot_generation[response_tags[0].ring][response_tags[0].slot[3:0]]
+            && 5'(response_tags[0].slot - publish_ptr[response_tags[0].ring])
+               < allocated_slots[response_tags[0].ring]) begin
+          okay_words[response_tags[0].ring][response_tags[0].slot[3:0]] <=
+              okay_words[response_tags[0].ring][response_tags[0].slot[3:0]]
+              + 32'(response_tags[0].len) + 1;
+        end
+        void'(response_tags.pop_front());
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        response_tags.push_back('{ring: address_tag.ring, last: address_tag.last,
+                                slot: address_tag.slot, generation: address_tag.generation,
+                                seq: address_tag.seq, len: m_axi_awlen, addr: m_axi_awaddr});
       end
       head_move_q   <= head_move;
       head_before_q <= {dma_ctrl_head[1][31:4], dma_ctrl_head[0][31:4]};

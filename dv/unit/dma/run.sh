@@ -11,7 +11,7 @@ build_tb() {
   local size=$1
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
     --x-initial unique --x-assign unique \
-    -GLOG2_POINTS="${size}" --top-module tb_dma -Mdir "${build}/obj_${size}" -o tb_dma \
+    -Irtl/dma -GLOG2_POINTS="${size}" --top-module tb_dma -Mdir "${build}/obj_${size}" -o tb_dma \
     "${pkg}" rtl/common/kfs_ram_1r1w.sv rtl/common/kfs_ram_read_mux.sv \
     rtl/dma/kfs_dma_fifo.sv rtl/dma/kfs_dma_ingest.sv rtl/dma/kfs_dma_ring.sv \
     rtl/dma/kfs_dma_axi_write.sv rtl/dma/kfs_dma.sv rtl/dma/kfs_dma_checker.sv \
