@@ -2,11 +2,11 @@ Formal proofs
 =============
 
 We prove the control unit's shadow-register commit and APB progress with
-SymbiYosys, and the DMA's record atomicity and outstanding-write tracking in a
-job of its own. ``formal/run.sh`` runs every ``formal/*/*.sby`` job, keeps the
-work directories in ``build/formal/`` and exits non-zero unless every task
-ends as its job expects (PASS, or FAIL for a task marked ``expect fail``). A
-task that is undecided or runs past its time limit is a failure.
+SymbiYosys, and the DMA's record atomicity and outstanding-write tracking in
+two jobs of their own. ``formal/run.sh`` runs every ``formal/*/*.sby`` job,
+keeps the work directories in ``build/formal/`` and exits non-zero unless
+every task ends as its job expects (PASS, or FAIL for a task marked ``expect
+fail``). A task that is undecided or runs past its time limit is a failure.
 
 Jobs
 ----
@@ -14,27 +14,45 @@ Jobs
 ====================  ==========  ======================  ==========  ===========  ==================
 Job and task          Engine      Kind                    Depth       Time         Result
 ====================  ==========  ======================  ==========  ===========  ==================
-ctrl ``prove``        abc pdr     unbounded proof         none        1 min 49 s   PASS
-ctrl ``cover``        smtbmc      reachability            72 cycles   30 s         PASS, 8 of 8
+ctrl ``prove``        abc pdr     unbounded proof         none        2 min 15 s   PASS
+ctrl ``cover``        smtbmc      reachability            72 cycles   38 s         PASS, 8 of 8
                       (yices)                                                      reached
-dma ``write``         smtbmc      unbounded proof,        none        1 min 5 s    PASS
+dma ``write``         smtbmc      unbounded proof,        none        2 min 0 s    PASS
                       (yices)     4-step induction
-dma ``write_cover``   smtbmc      reachability            24 cycles   38 s         PASS, 3 of 3
+dma ``write_cover``   smtbmc      reachability            24 cycles   1 min 1 s    PASS, 3 of 3
                       (yices)                                                      reached
-dma ``slot0``         smtbmc      unbounded proof,        none        3 min 25 s   PASS
+dma ``slot0``         smtbmc      unbounded proof,        none        6 min 17 s   PASS
                       (bitwuzla)  1-step induction, ring
                                   0, at most 7 records
                                   and 7 bursts
-dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        4 min 25 s   PASS
+dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        8 min 10 s   PASS
                       (bitwuzla)
-dma ``system``        abc bmc3    bounded                 28 cycles   2 min 0 s    PASS
+dma ``system``        abc bmc3    bounded                 28 cycles   3 min 51 s   PASS
+record ``chain0``     smtbmc      as ``slot0``, slot      none        6 min 25 s   PASS
+                      (bitwuzla)  invariants assumed
+record ``chain1``     smtbmc      as ``chain0``, ring 1   none        5 min 42 s   PASS
+                      (bitwuzla)
+record ``burst0``     smtbmc      as ``chain0``, chain    none        6 min 18 s   PASS
+                      (bitwuzla)  assumed
+record ``burst1``     smtbmc      as ``burst0``, ring 1   none        6 min 45 s   PASS
+                      (bitwuzla)
+record ``words0``     smtbmc      as ``burst0``, bursts   none        8 min 29 s   PASS
+                      (bitwuzla)  assumed
+record ``words1``     smtbmc      as ``words0``, ring 1   none        8 min 30 s   PASS
+                      (bitwuzla)
 ====================  ==========  ======================  ==========  ===========  ==================
 
-The whole run (``make formal``) took 6 minutes 17 seconds on the shared
-machine, 1 minute 49 seconds for the control job and 4 minutes 26 seconds for
-the DMA job. Tasks of one job run side by side (``sby -j 2``), so each time
-above is a task's own elapsed time while it shared the cores with the
-others. The run used 573 CPU seconds, 153% of one core on average.
+The whole run (``formal/run.sh``, which ``make formal`` calls) took 18
+minutes 57 seconds on the shared machine beside other jobs: 2 minutes 15
+seconds for the control job, 8 minutes 11 seconds for the DMA job and 8
+minutes 31 seconds for the record job. The jobs run one after another and the
+tasks of one job side by side (``sby -j 2``). Each time in the table is the
+one sby reports for the task, counted from the start of its job, so it
+includes building the model and waiting while other tasks of the job hold
+both process slots. The solvers of the record tasks ran for 4 minutes 45
+seconds (``chain0``), 4 minutes 9 seconds (``chain1``), under 40 seconds
+(``burst0``, ``burst1``) and about 2 minutes (``words0``, ``words1``). The
+run used 1,745 CPU seconds, 153% of one core on average.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -208,7 +226,11 @@ so a record holds at most 13 words: a ring 0 record has one 72-byte beat at
 most and a ring 1 record up to five payload words. Record data and headers
 are tied to zero because no property reads them. The harness builds either
 the whole DMA (``system`` task) or one ring with the write master
-(``slot0`` and ``slot1``, through ``formal/dma/kfs_dma_one_ring.sv``).
+(``slot0`` and ``slot1``, through ``formal/dma/kfs_dma_one_ring.sv``), and
+the record tasks build the same one-ring model. The harness and the checker
+read the rings through one view, ``rtl/dma/kfs_dma_ring_view.svh``, which
+also computes the slot-table, chain and burst-address invariants that both
+assert.
 
 Slot proof
 ~~~~~~~~~~
@@ -221,7 +243,12 @@ decisions of the ring are made free values (yosys ``cutpoint``): whether the
 free space admits a record, whether a beat fits the FIFO, and how many FIFO
 words and words to the next 4 KB boundary a payload burst may take. The
 proof then holds for any admission and burst-cut decision, and the host's
-tail is left free because only the cut free-space check reads it.
+tail is left free because only the cut free-space check reads it. The record
+tasks below assume in addition that the distance to the boundary is at least
+one word and at most the true distance, so a burst may end early but never
+crosses the boundary. The cut free-space check lets records be admitted
+whatever the tail, which the address properties below do not need, because
+they place a record only against head and the records before it.
 
 The induction closes only at small occupancy, so the slot tasks cover every
 run in which
@@ -233,10 +260,10 @@ run in which
 
 Within these limits every sequence of records, aborts, drops, bus stalls,
 responses and error recoveries of any length is covered, and the slot and
-response pointers wrap many times. At 208 bytes a good record is cut into
-at most four bursts (payload and header each split at most once at the ring
-end), so seven outstanding bursts hold one whole record and part of the
-next. Seven held records are more than the two header slots, so records
+response pointers wrap many times. At 208 bytes a good record is cut into at
+least two bursts, or into up to 13 when the cut ends bursts early, so seven
+outstanding bursts hold one whole record and part of the next when bursts
+are long. Seven held records are more than the two header slots, so records
 that end aborted for want of a header slot are covered, and so are aborted
 records without bursts between good ones, the pattern of
 ``burstless_abort``. The model keeps all 16 slots and the 32-entry queues,
@@ -328,6 +355,89 @@ the slot tasks that the slave's throttle holds the outstanding count to its
 limit. Neither is a property of the design, so neither has a twin. The
 checker keeps its own tag queue, filled from the AW handshakes.
 
+Record proof
+~~~~~~~~~~~~
+
+The ``record`` job (``formal/dma/record.sby``) proves record atomicity for
+one ring at a time, unbounded, by 1-step induction, on the model of the slot
+tasks with the same cutpoints and occupancy limits. Its tasks come in three
+steps per ring, and each step takes what the steps before it prove as
+assumptions:
+
+* ``chain0`` and ``chain1`` assume the slot tasks' properties and invariants
+  (the slot rule included) and prove the slot chain and the publication
+  span, with the facts of the harness's own set-up,
+* ``burst0`` and ``burst1`` assume these as well and prove the burst
+  position and the burst address,
+* ``words0`` and ``words1`` assume all of them and prove the record words
+  and the publication words.
+
+This is sound because each assumed property is proved, by a task of its own,
+in every reachable state of the same design in the same environment or a
+looser one, and the record harness only adds registers that watch. The slot
+tasks leave the boundary distance wholly free, which includes every choice
+that the record tasks allow. ``formal/run.sh`` runs both jobs, and the
+``record`` result stands only when the ``dma`` job passes too.
+
+The harness tags every burst of the ring under proof with its record offset
+(payload words first, the header after them) and its length, and marks the
+tag live until the burst's slot leaves the table. A burst of an aborted
+record can outlive its slot, and its tag is then dead, so that a slot used
+again never counts it. One slot pointer, a free constant like the watched
+word, is followed. Its count holds the record words that returned OKAY since
+the slot was allocated, and is cleared at the allocation. The checker keeps
+such a count for every slot and marks a tag live while the slot's entry has
+not been allocated again and lies in the table.
+
+=============================  ================================================  ========================
+Formal property                Rule                                              SVA twin
+=============================  ================================================  ========================
+burst address                  an offer taken from the ring starts at the ring   a_burst_offer
+                               word of its record offset (record start plus 8
+                               plus the offset for payload, record start plus
+                               the offset for the header), ends inside the
+                               payload or the header and does not cross the
+                               ring end or a 4 KB boundary, unless its record
+                               is aborted
+publication span               a publication finds head at the start of the      a_publish_span
+                               published record and moves it to the record's
+                               end, which is the start plus 8 plus the payload
+                               words
+publication words              the response that publishes a record completes    a_publish_words,
+                               its OKAY count, so every word of the record,      a_record_order
+                               payload and header, returned OKAY after the
+                               record was admitted, each exactly once and in
+                               record order
+slot chain                     held records follow each other from head without  a_slot_chain
+                               gap, an aborted record taking no space, each
+                               good record ends 8 plus its payload words after
+                               its start, R is the end of the last, and no
+                               record is held while R is reloaded (not checked
+                               while recovery discards)
+burst position                 the burst former's word position is the record    a_burst_position
+                               start (header) or start plus 8 (payload) plus
+                               the words issued, a record that is not aborted
+                               is never cut past its words, and the addresses
+                               formed follow the position
+record words                   with no error, the live tags of a held record     a_record_words
+                               continue its OKAY count in record order, a live
+                               tag's slot is issued or being cut, last bursts
+                               are live and are exactly those that end the
+                               record, and the count plus the words in flight
+                               is the whole record for an issued good record,
+                               the words cut so far for the record being cut,
+                               and zero for a record not yet cut
+=============================  ================================================  ========================
+
+Together with the slot rule these give record atomicity. A publication takes
+the first issued slot that is not aborted (slot rule), head moves over
+exactly that record's words (publication span), every one of those words
+belongs to exactly one of the record's bursts (burst address), and each of
+those bursts returned OKAY after the admission (publication words). The
+harness also asserts facts of its own set-up with no twin: the ring size and
+base, the tail and length bounds, the state in the first cycle after reset,
+and a payload of at most five words for every good record held.
+
 The ``system`` task checks, on the whole DMA, the write-master properties,
 the slot rule and these:
 
@@ -352,9 +462,11 @@ bursts, and take responses and error responses, but it cannot publish a
 record. The earlier bounded search of this job, with the bus always ready
 and records of 144 bytes, found the first publication at step 38, and a
 slower bus or a longer record only delays it. So 28 cycles is not enough for
-the watched-word rule, which rests on its twin in every DMA unit test and
-every top-level test. For the slot rule the bound adds only the full-size
-DMA with both rings, and the unbounded proof is the slot tasks'.
+the watched-word rule, and on the whole DMA with both rings it rests on its
+twin in every DMA unit test and every top-level test. For one ring at a time
+the record tasks prove record atomicity unbounded, and for the slot
+rule the bound adds only the full-size DMA with both rings, where the
+unbounded proof is the slot tasks'.
 
 Findings
 ~~~~~~~~
@@ -381,6 +493,21 @@ invariants above: the issue pointer falling behind the publish pointer while
 recovery discards, a stale header flag in the wrap state, a read beat left
 without its burst, and an internal outstanding count of 33.
 
+The record proof found no fault in the RTL either. Its counterexamples to
+induction were again unreachable states: a ring reloading R while it holds a
+record, a burst former that had cut a good record past its words (possible
+only for an aborted record, because the FIFO counts are cut), and a state
+just after reset with the ring settings not yet loaded. Each gave an
+invariant. In a trial run with the harness's OKAY count raised by one for
+bursts of three beats, the ``words0`` induction failed, as it must.
+
+Adding the twins showed a fault of the checker. It took the answered tag off
+its response queue in one block and read the queue in another, and because
+a queue changes at once, the written-word twin saw the next tag whenever the
+simulator ran the blocks in the other order. Every top-level case then
+failed ``a_publish_written`` while the DMA was right. The queue is now kept
+in one block, which reads it before taking the tag off.
+
 The slot table reads itself through the publish offset, which the SMT
 memory model takes for a combinational loop, so the slot tasks map memories
 to flops. From the invariants, bitwuzla decides the slot rule in a single
@@ -392,6 +519,15 @@ and eight minutes at eight. At the built capacity of 16 records and 32 bursts no
 answer (bitwuzla and yices for several minutes each, abc pdr for five
 minutes). We keep seven in ``make formal`` to stay inside its time.
 
+The record properties did not close in one induction on the loaded machine.
+With the slot invariants asserted beside them, a ring 0 run was stopped
+after twelve minutes without an answer, and with the slot invariants assumed
+but chain and burst properties together, after ten. Proved in three steps,
+each taking the one before as assumptions, every step answers in a few
+minutes. The chain of records was first written as a running end offset
+carried through the 16 slots, and stating it for each pair of neighbouring
+slots instead also shortened the search.
+
 Limits
 ~~~~~~
 
@@ -400,19 +536,26 @@ Limits
   for the refusal of a record for want of a slot, the slot rule is checked
   only by its twins in simulation (the ``axi_error`` test reaches 32
   outstanding bursts). The write master's own proof holds at every count.
-* The slot rule says that the response is the one to the last burst of the
-  slot. That every earlier burst of the record has been answered then
-  follows from AXI4 ordering on one ID and from the ring cutting a record's
-  bursts in order. Only last bursts enter the invariants. A burst of an
-  aborted record can still be outstanding after its slot has left the
-  table and the slot's pointer has come round again, so its tag names no
-  slot.
-* The watched-word rule, which together with the slot rule says that a
-  record is published whole and only after all its writes returned OKAY, is
-  proved only within 28 cycles of reset, where no record is published. Its
-  twin checks it in simulation.
+* Record atomicity is proved unbounded in time for one ring at a time, within
+  the same limits as the slot rule, by the ``record`` job. In runs with more
+  records or bursts it is checked by the twins in simulation. Its tasks
+  assume what the slot tasks and the earlier record tasks prove, so a
+  failure of any of those leaves the later results without their ground.
+* The proofs place every word of a record and count its OKAY responses, but
+  they do not look at the data. The data are tied to zero and the FIFO
+  counts are cut, so that a burst carries the record's own words in order
+  from the FIFO, and that its words were in the FIFO when it was cut, rest on
+  the unit tests and on ``a_claim_in_fifo``. The header's contents are the
+  unit tests' to check as well.
+* The watched-word rule of the ``system`` task also asks that the word was
+  written after it was last published. In the record-words tasks this
+  follows from the admission, because at most seven records of 13 words are
+  held in a ring of 256 words, so a word is never published again while a
+  record that holds it waits. In the ``system`` task the rule is checked only
+  within 28 cycles of reset, where no record is published, and its twin
+  checks it in simulation.
 * The proofs run at 4 KB rings and records of at most 208 bytes. Longer
   records change only the burst former's counts, which the unit tests cover.
 * A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
-  The ``system`` and slot tasks start from reset once, and the slot tasks'
+  The ``system``, slot and record tasks start from reset once, and their
   induction starts from any state that meets the invariants.

@@ -366,7 +366,7 @@ module kfs_dma_formal
   end
 
 `ifdef DMA_FORMAL_WORDS
-  // Record tags of the record-words tasks, beside the burst tags: whether the
+  // Record tags of the record tasks, beside the burst tags: whether the
   // slot has not left the table since the burst was cut, the record offset
   // of the burst's first word (payload words first) and its length
   typedef struct packed {
@@ -568,9 +568,9 @@ module kfs_dma_formal
 `endif
 
   // PROPERTIES
-  // The record-words tasks take the slot tasks' proved properties and
-  // invariants as assumptions, which is sound because the slot tasks prove
-  // them for every reachable state of the same model.
+  // The record tasks take the slot tasks' proved properties and invariants
+  // as assumptions. This is sound because the slot tasks prove them in every
+  // reachable state of the same design, with the boundary distance freer.
 `ifdef DMA_FORMAL_LEMMAS
   `define KFS_SLOT_CHECK assume
 `else

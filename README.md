@@ -107,7 +107,7 @@ initial state on fixed seeds.
 | Paths between units against their link budget | 0 or more | every one of 66 links, worst margin 566 ps | `make timing` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.8% lines, 97.0% branches | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
-| Formal proofs | pass | every task: commit (unbounded), DMA write master (unbounded), DMA slot rule per ring (unbounded at up to 7 records and 7 bursts outstanding), DMA system (28 cycles) | `make formal` |
+| Formal proofs | pass | every task: commit (unbounded), DMA write master (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding), DMA system (28 cycles) | `make formal` |
 | Layout, sign-off at both corners | every piece | `kfs_ctrl` (15,016 cells, DRC 0, setup +382.5/+738.9 ps, hold +80.9/+36.0 ps at WC/BC), `kfs_fft_cmul`, `kfs_twiddle` and `kfs_dma_axi_write` at 10 pass, the other pieces are not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl`, `kfs_dma`, `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise` | `make netlist` |
 
@@ -162,11 +162,12 @@ because the layout sign-off of `make pnr` covers only part of the design.
   `kfs_fft` and `kfs_separate` (about 490,000 and 248,000 cells at 10) have
   no netlist test, and the netlist tests are zero-delay. Only `kfs_ctrl` and
   `kfs_ingress` have passed their netlist tests on the present RTL.
-- The DMA's slot rule is proved unbounded only for runs with at most seven
-  records per ring and seven bursts outstanding, and above that by its
-  assertion in simulation. The watched-word rule (every word of a published
-  record written) is proved only to depth 28, where no record is published
-  yet.
+- The DMA's slot rule and record atomicity (every word of a published
+  record written and answered OKAY) are proved unbounded only for one ring at
+  a time, in runs with at most seven records per ring and seven bursts
+  outstanding, and above that by their assertions in simulation. On the
+  whole DMA with both rings the watched-word rule is proved only to depth 28,
+  where no record is published yet.
 - A table answer is matched to its access by a 4-bit tag, so an answer that
   comes more than 15 accesses late could still be taken. Every unit answers
   within a few cycles, and an access ends after 64.
