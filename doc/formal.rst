@@ -499,13 +499,17 @@ record, a burst former that had cut a good record past its words (possible
 only for an aborted record, because the FIFO counts are cut), and a state
 just after reset with the ring settings not yet loaded. Each gave an
 invariant. In a trial run with the harness's OKAY count raised by one for
-bursts of three beats, the ``words0`` induction failed, as it must.
+bursts of three beats, the ``words0`` induction failed, as it must, and a
+copy of the ring that starts the header one word late fails
+``a_burst_position`` in the ``random`` unit test (seed 1).
 
 Adding the twins showed a fault of the checker. It took the answered tag off
 its response queue in one block and read the queue in another, and because
 a queue changes at once, the written-word twin saw the next tag whenever the
-simulator ran the blocks in the other order. Every top-level case then
-failed ``a_publish_written`` while the DMA was right. The queue is now kept
+simulator ran the blocks in the other order. The four top-level cases we
+ran with the first twins (``axi_error``, ``ring_full``, ``stray_response``
+and ``outstanding_limit``) failed ``a_publish_written`` while the DMA was
+right, and ``axi_error`` passed on the same RTL with the old checker. The queue is now kept
 in one block, which reads it before taking the tag off.
 
 The slot table reads itself through the publish offset, which the SMT
@@ -519,14 +523,12 @@ and eight minutes at eight. At the built capacity of 16 records and 32 bursts no
 answer (bitwuzla and yices for several minutes each, abc pdr for five
 minutes). We keep seven in ``make formal`` to stay inside its time.
 
-The record properties did not close in one induction on the loaded machine.
-With the slot invariants asserted beside them, a ring 0 run was stopped
-after twelve minutes without an answer, and with the slot invariants assumed
-but chain and burst properties together, after ten. Proved in three steps,
-each taking the one before as assumptions, every step answers in a few
-minutes. The chain of records was first written as a running end offset
-carried through the 16 slots, and stating it for each pair of neighbouring
-slots instead also shortened the search.
+The record properties gave no answer in one induction within the time we
+allow a task on the loaded machine. With the slot invariants asserted beside
+them, a ring 0 run was stopped after seven minutes, and with the slot
+invariants assumed but the chain and burst properties together, after nine.
+Proved in three steps, each taking the one before as assumptions, every step
+answers in a few minutes.
 
 Limits
 ~~~~~~
@@ -548,12 +550,13 @@ Limits
   the unit tests and on ``a_claim_in_fifo``. The header's contents are the
   unit tests' to check as well.
 * The watched-word rule of the ``system`` task also asks that the word was
-  written after it was last published. In the record-words tasks this
-  follows from the admission, because at most seven records of 13 words are
-  held in a ring of 256 words, so a word is never published again while a
-  record that holds it waits. In the ``system`` task the rule is checked only
-  within 28 cycles of reset, where no record is published, and its twin
-  checks it in simulation.
+  written after it was last published. In the record tasks this follows
+  from the chain. Head moves only over the words of the record it publishes,
+  and the held records, at most 91 words, never reach round the ring of 256
+  words to the words of a record that waits, so those words are not
+  published between its admission and its own publication. In the
+  ``system`` task the rule is checked only within 28 cycles of reset, where
+  no record is published, and its twin checks it in simulation.
 * The proofs run at 4 KB rings and records of at most 208 bytes. Longer
   records change only the burst former's counts, which the unit tests cover.
 * A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
