@@ -14,45 +14,53 @@ Jobs
 ====================  ==========  ======================  ==========  ===========  ==================
 Job and task          Engine      Kind                    Depth       Time         Result
 ====================  ==========  ======================  ==========  ===========  ==================
-ctrl ``prove``        abc pdr     unbounded proof         none        2 min 15 s   PASS
-ctrl ``cover``        smtbmc      reachability            72 cycles   38 s         PASS, 8 of 8
+ctrl ``prove``        abc pdr     unbounded proof         none        1 min 59 s   PASS
+ctrl ``cover``        smtbmc      reachability            72 cycles   29 s         PASS, 8 of 8
                       (yices)                                                      reached
-dma ``write``         smtbmc      unbounded proof,        none        2 min 0 s    PASS
+dma ``write``         smtbmc      unbounded proof,        none        52 s         PASS
                       (yices)     4-step induction
-dma ``write_cover``   smtbmc      reachability            24 cycles   1 min 1 s    PASS, 3 of 3
+dma ``write_cover``   smtbmc      reachability            24 cycles   35 s         PASS, 3 of 3
                       (yices)                                                      reached
-dma ``slot0``         smtbmc      unbounded proof,        none        6 min 17 s   PASS
+dma ``slot0``         smtbmc      unbounded proof,        none        5 min 11 s   PASS
                       (bitwuzla)  1-step induction, ring
                                   0, at most 7 records
                                   and 7 bursts
-dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        8 min 10 s   PASS
+dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        3 min 45 s   PASS
                       (bitwuzla)
-dma ``system``        abc bmc3    bounded                 28 cycles   3 min 51 s   PASS
-record ``chain0``     smtbmc      as ``slot0``, slot      none        6 min 25 s   PASS
+dma ``system``        abc bmc3    bounded                 28 cycles   1 min 43 s   PASS
+record ``chain0``     smtbmc      as ``slot0``, slot      none        5 min 7 s    PASS
                       (bitwuzla)  invariants assumed
-record ``chain1``     smtbmc      as ``chain0``, ring 1   none        5 min 42 s   PASS
+record ``chain1``     smtbmc      as ``chain0``, ring 1   none        4 min 29 s   PASS
                       (bitwuzla)
-record ``burst0``     smtbmc      as ``chain0``, chain    none        6 min 18 s   PASS
+record ``burst0``     smtbmc      as ``chain0``, chain    none        5 min 0 s    PASS
                       (bitwuzla)  assumed
-record ``burst1``     smtbmc      as ``burst0``, ring 1   none        6 min 45 s   PASS
+record ``burst1``     smtbmc      as ``burst0``, ring 1   none        5 min 32 s   PASS
                       (bitwuzla)
-record ``words0``     smtbmc      as ``burst0``, bursts   none        8 min 29 s   PASS
+record ``words0``     smtbmc      as ``burst0``, bursts   none        6 min 54 s   PASS
                       (bitwuzla)  assumed
-record ``words1``     smtbmc      as ``words0``, ring 1   none        8 min 30 s   PASS
+record ``words1``     smtbmc      as ``words0``, ring 1   none        7 min 12 s   PASS
                       (bitwuzla)
+record ``reach0``     smtbmc      reachability under the  40 cycles   15 min 51 s  PASS, 1 of 1
+                      (bitwuzla)  assumptions of                                   reached
+                                  ``words0``
+record ``reach1``     smtbmc      as ``reach0``, ring 1   40 cycles   18 min 42 s  PASS, 1 of 1
+                      (bitwuzla)                                                   reached
 ====================  ==========  ======================  ==========  ===========  ==================
 
-The whole run (``formal/run.sh``, which ``make formal`` calls) took 18
-minutes 57 seconds on the shared machine beside other jobs: 2 minutes 15
-seconds for the control job, 8 minutes 11 seconds for the DMA job and 8
-minutes 31 seconds for the record job. The jobs run one after another and the
-tasks of one job side by side (``sby -j 2``). Each time in the table is the
-one sby reports for the task, counted from the start of its job, so it
+The whole run (``formal/run.sh``, which ``make formal`` calls) took 25
+minutes 56 seconds on the shared machine beside other jobs: 1 minute 59
+seconds for the control job, 5 minutes 12 seconds for the DMA job and 18
+minutes 42 seconds for the record job. The jobs run one after another and
+the tasks of one job side by side (``sby -j 2``). Each time in the table is
+the one sby reports for the task, counted from the start of its job, so it
 includes building the model and waiting while other tasks of the job hold
-both process slots. The solvers of the record tasks ran for 4 minutes 45
-seconds (``chain0``), 4 minutes 9 seconds (``chain1``), under 40 seconds
-(``burst0``, ``burst1``) and about 2 minutes (``words0``, ``words1``). The
-run used 1,745 CPU seconds, 153% of one core on average.
+both process slots. The solvers of the record job ran for 3 minutes 44
+seconds (``chain0``), 3 minutes 3 seconds (``chain1``), under 30 seconds
+(``burst0``, ``burst1``), under 2 minutes (``words0``, ``words1``), 8
+minutes 56 seconds (``reach0``) and 11 minutes 30 seconds (``reach1``). The
+run used 2,770 CPU seconds, 177% of one core on average. The two ``reach``
+tasks take most of the record job, because the search unrolls the whole
+one-ring model 37 times.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -428,6 +436,11 @@ record words                   with no error, the live tags of a held record    
                                the words cut so far for the record being cut,
                                and zero for a record not yet cut
 =============================  ================================================  ========================
+
+An assumption that no reachable state meets would make every induction
+pass. The ``reach0`` and ``reach1`` tasks therefore take every assumption of
+the ``words`` tasks and search from reset for a publication of the followed
+slot after some of its words returned OKAY. Both rings reach it in step 37.
 
 Together with the slot rule these give record atomicity. A publication takes
 the first issued slot that is not aborted (slot rule), head moves over

@@ -930,6 +930,13 @@ module kfs_dma_formal
                    == 21'(slot_words[WATCH_RING][watch_index]) + 21'(HEADER_WORDS));
       end
 
+`ifdef DMA_FORMAL_REACH
+      // A publication of the followed slot after some of its words returned,
+      // reached under every assumption of the record tasks
+      cover (publish[WATCH_RING] && publish_next_ptr[WATCH_RING] == watch_slot
+             && watch_done_q != 0);
+`endif
+
       // Record words
       if (error_state == ERR_NONE) begin
         assert (live_window_ok);

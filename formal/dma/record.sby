@@ -5,6 +5,8 @@ burst0
 burst1
 words0
 words1
+reach0
+reach1
 
 [options]
 chain0: mode prove
@@ -19,6 +21,13 @@ words0: mode prove
 words0: depth 1
 words1: mode prove
 words1: depth 1
+reach0: mode cover
+reach0: depth 40
+reach1: mode cover
+reach1: depth 40
+# A reached cover needs no waveform of the whole model, which takes minutes
+reach0: vcd off
+reach1: vcd off
 
 [engines]
 chain0: smtbmc bitwuzla
@@ -27,6 +36,8 @@ burst0: smtbmc bitwuzla
 burst1: smtbmc bitwuzla
 words0: smtbmc bitwuzla
 words1: smtbmc bitwuzla
+reach0: smtbmc bitwuzla
+reach1: smtbmc bitwuzla
 
 [script]
 chain0: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC -D DMA_FORMAL_LEMMAS -D DMA_FORMAL_ONE_RING=0 -D DMA_FORMAL_RECORDS_MAX=7 -D DMA_FORMAL_OUTSTANDING_MAX=7 -D DMA_FORMAL_LENGTH_MAX=208 kfs_pkg.sv kfs_ram_1r1w.sv kfs_ram_read_mux.sv kfs_dma_fifo.sv kfs_dma_ingest.sv kfs_dma_ring.sv kfs_dma_axi_write.sv kfs_dma_one_ring.sv kfs_dma_formal.sv
@@ -35,6 +46,8 @@ burst0: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC 
 burst1: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC -D DMA_FORMAL_LEMMAS -D DMA_FORMAL_CHAIN_LEMMAS -D DMA_FORMAL_BURSTS -D DMA_FORMAL_ONE_RING=1 -D DMA_FORMAL_RECORDS_MAX=7 -D DMA_FORMAL_OUTSTANDING_MAX=7 -D DMA_FORMAL_LENGTH_MAX=208 kfs_pkg.sv kfs_ram_1r1w.sv kfs_ram_read_mux.sv kfs_dma_fifo.sv kfs_dma_ingest.sv kfs_dma_ring.sv kfs_dma_axi_write.sv kfs_dma_one_ring.sv kfs_dma_formal.sv
 words0: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC -D DMA_FORMAL_LEMMAS -D DMA_FORMAL_CHAIN_LEMMAS -D DMA_FORMAL_BURSTS -D DMA_FORMAL_BURST_LEMMAS -D DMA_FORMAL_WORDS -D DMA_FORMAL_ONE_RING=0 -D DMA_FORMAL_RECORDS_MAX=7 -D DMA_FORMAL_OUTSTANDING_MAX=7 -D DMA_FORMAL_LENGTH_MAX=208 kfs_pkg.sv kfs_ram_1r1w.sv kfs_ram_read_mux.sv kfs_dma_fifo.sv kfs_dma_ingest.sv kfs_dma_ring.sv kfs_dma_axi_write.sv kfs_dma_one_ring.sv kfs_dma_formal.sv
 words1: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC -D DMA_FORMAL_LEMMAS -D DMA_FORMAL_CHAIN_LEMMAS -D DMA_FORMAL_BURSTS -D DMA_FORMAL_BURST_LEMMAS -D DMA_FORMAL_WORDS -D DMA_FORMAL_ONE_RING=1 -D DMA_FORMAL_RECORDS_MAX=7 -D DMA_FORMAL_OUTSTANDING_MAX=7 -D DMA_FORMAL_LENGTH_MAX=208 kfs_pkg.sv kfs_ram_1r1w.sv kfs_ram_read_mux.sv kfs_dma_fifo.sv kfs_dma_ingest.sv kfs_dma_ring.sv kfs_dma_axi_write.sv kfs_dma_one_ring.sv kfs_dma_formal.sv
+reach0: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC -D DMA_FORMAL_LEMMAS -D DMA_FORMAL_CHAIN_LEMMAS -D DMA_FORMAL_BURSTS -D DMA_FORMAL_BURST_LEMMAS -D DMA_FORMAL_WORDS -D DMA_FORMAL_REACH -D DMA_FORMAL_ONE_RING=0 -D DMA_FORMAL_RECORDS_MAX=7 -D DMA_FORMAL_OUTSTANDING_MAX=7 -D DMA_FORMAL_LENGTH_MAX=208 kfs_pkg.sv kfs_ram_1r1w.sv kfs_ram_read_mux.sv kfs_dma_fifo.sv kfs_dma_ingest.sv kfs_dma_ring.sv kfs_dma_axi_write.sv kfs_dma_one_ring.sv kfs_dma_formal.sv
+reach1: read_slang --top kfs_dma_formal -D DMA_FORMAL_SLOT -D DMA_FORMAL_ATOMIC -D DMA_FORMAL_LEMMAS -D DMA_FORMAL_CHAIN_LEMMAS -D DMA_FORMAL_BURSTS -D DMA_FORMAL_BURST_LEMMAS -D DMA_FORMAL_WORDS -D DMA_FORMAL_REACH -D DMA_FORMAL_ONE_RING=1 -D DMA_FORMAL_RECORDS_MAX=7 -D DMA_FORMAL_OUTSTANDING_MAX=7 -D DMA_FORMAL_LENGTH_MAX=208 kfs_pkg.sv kfs_ram_1r1w.sv kfs_ram_read_mux.sv kfs_dma_fifo.sv kfs_dma_ingest.sv kfs_dma_ring.sv kfs_dma_axi_write.sv kfs_dma_one_ring.sv kfs_dma_formal.sv
 prep -top kfs_dma_formal
 # The slot table reads itself through the publish offset, which the SMT
 # memory model takes for a loop, so memories are mapped to flops
