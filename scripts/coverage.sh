@@ -159,12 +159,14 @@ def excluded(point):
 
 
 kept = {}
+excluded_files = set()
 for point, count in code_hits.items():
     rule = excluded(point)
     if rule is None:
         kept[point] = count
         continue
     rule["used"] += 1
+    excluded_files.add(point[0])
     if count:
         errors.append(f"excluded point {point[0]}:{point[1]} ({point[4]}) was hit, "
                       f"exclusion line {rule['number']} is wrong")
@@ -194,7 +196,8 @@ for folder, _, names in os.walk(os.path.join(tree, "rtl")):
         if name.endswith(".sv") and not name.endswith("_checker.sv"):
             shipped.append(os.path.relpath(os.path.join(folder, name), tree))
 for path in sorted(shipped):
-    if path not in per_file and path not in whole_files:
+    # A file whose every point is excluded by line rules is accounted for
+    if path not in per_file and path not in whole_files and path not in excluded_files:
         errors.append(f"{path} has no coverage point: no test reaches it, or it needs a "
                       "whole-file exclusion")
 
