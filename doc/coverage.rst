@@ -60,7 +60,9 @@ Exclusions
 Each line of ``dv/coverage/exclusions.txt`` gives a file, a selector and the
 reason. The selector is a line, a range (``first-last``), a regular expression
 between slashes matched against the source text, or ``*`` for a file that has
-no points at all. A selector may end in ``@`` and a list of Verilator point
+no points at all. A file whose every point is excluded by line entries
+(``kfs_fft``, which only wires its stages apart from two constant
+functions) needs no whole-file entry. A selector may end in ``@`` and a list of Verilator point
 names (``if``, ``elsif``, ``else``, ``case``) to pick single arms of a line.
 The current entries are:
 
@@ -72,7 +74,9 @@ The current entries are:
      - Reason
    * - ``kfs_pkg``, ``kfs_macro_pkg``
      - Packages whose functions only run during elaboration (no points).
-   * - ``kfs_ram_sp_macro``, ``kfs_ram_rf_macro``, ``kfs_dma``, ``kfs_top``
+   * - ``kfs_ram_sp_macro``, ``kfs_ram_rf_macro``, ``kfs_dma``, ``kfs_top``,
+       ``kfs_pfb``, ``kfs_fft_rotator``, ``kfs_fft_lane_rotator``,
+       ``kfs_stokes``, ``kfs_sk``
      - Generate blocks, instances and wiring only (no points).
    * - ``has_rotator`` and ``stage_latency`` in ``kfs_fft``
      - Constant functions that size the tag delay, never called at run time.
@@ -86,7 +90,7 @@ The current entries are:
      - The FFT output lies within +/-131,071, and half of a sum of two such
        values rounds to even inside that range.
 
-The entries remove 20 points. The default arm of the size-16 coarse twiddle
+The entries remove 29 points. The default arm of the size-16 coarse twiddle
 table is not excluded, because the unreset index register can hold a value
 past the table at power-up.
 
@@ -100,22 +104,22 @@ Unit        Lines               Branches
 ==========  ==================  ==================
 common      64/66 (97.0%)       16/18 (88.9%)
 ctrl        488/494 (98.8%)     206/209 (98.6%)
-dma         487/488 (99.8%)     214/217 (98.6%)
+dma         614/618 (99.4%)     278/283 (98.2%)
 fft         332/336 (98.8%)     106/106 (100.0%)
 filterbank  386/386 (100.0%)    123/125 (98.4%)
-ingress     624/649 (96.1%)     356/384 (92.7%)
+ingress     627/649 (96.6%)     359/384 (93.5%)
 integrator  138/138 (100.0%)    34/34 (100.0%)
-pfb         163/163 (100.0%)    36/36 (100.0%)
+pfb         154/154 (100.0%)    36/36 (100.0%)
 separate    164/164 (100.0%)    51/51 (100.0%)
-sk          329/329 (100.0%)    92/92 (100.0%)
-stokes      132/133 (99.2%)     33/34 (97.1%)
-**total**   3307/3346 (98.8%)   1267/1306 (97.0%)
+sk          330/330 (100.0%)    94/94 (100.0%)
+stokes      123/124 (99.2%)     33/34 (97.1%)
+**total**   3420/3459 (98.9%)   1336/1374 (97.2%)
 ==========  ==================  ==================
 
 The twiddle tables are now one constant per entry bit, so they hold far fewer
 points than before. Without the two generated constant tables
 (``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
-reaches 3067/3077 lines (99.7%) and 1036/1050 branches (98.7%).
+reaches 3177/3190 lines (99.6%) and 1102/1118 branches (98.6%).
 
 Both totals pass the 90% mark, and ``make coverage`` passes. One cover point,
 ``filterbank_record_aborted``, is reached only in the filterbank unit test,

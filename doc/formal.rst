@@ -14,53 +14,49 @@ Jobs
 ====================  ==========  ======================  ==========  ===========  ==================
 Job and task          Engine      Kind                    Depth       Time         Result
 ====================  ==========  ======================  ==========  ===========  ==================
-ctrl ``prove``        abc pdr     unbounded proof         none        1 min 59 s   PASS
-ctrl ``cover``        smtbmc      reachability            72 cycles   29 s         PASS, 8 of 8
+ctrl ``prove``        abc pdr     unbounded proof         none        2 min 38 s   PASS
+ctrl ``cover``        smtbmc      reachability            72 cycles   36 s         PASS, 8 of 8
                       (yices)                                                      reached
-dma ``write``         smtbmc      unbounded proof,        none        1 min 12 s   PASS
+dma ``write``         smtbmc      unbounded proof,        none        4 min 30 s   PASS
                       (yices)     4-step induction
-dma ``write_cover``   smtbmc      reachability            24 cycles   11 s         PASS, 6 of 6
+dma ``write_cover``   smtbmc      reachability            24 cycles   1 min 9 s    PASS, 6 of 6
                       (yices)                                                      reached
-dma ``slot0``         smtbmc      unbounded proof,        none        5 min 11 s   PASS
+dma ``slot0``         smtbmc      unbounded proof,        none        12 min 7 s   PASS
                       (bitwuzla)  1-step induction, ring
                                   0, at most 7 records
                                   and 7 bursts
-dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        3 min 45 s   PASS
+dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        10 min 26 s  PASS
                       (bitwuzla)
-dma ``system``        abc bmc3    bounded                 28 cycles   1 min 43 s   PASS
-record ``chain0``     smtbmc      as ``slot0``, slot      none        5 min 7 s    PASS
+dma ``system``        abc bmc3    bounded                 28 cycles   6 min 33 s   PASS
+record ``chain0``     smtbmc      as ``slot0``, slot      none        5 min 49 s   PASS
                       (bitwuzla)  invariants assumed
-record ``chain1``     smtbmc      as ``chain0``, ring 1   none        4 min 29 s   PASS
+record ``chain1``     smtbmc      as ``chain0``, ring 1   none        5 min 21 s   PASS
                       (bitwuzla)
-record ``burst0``     smtbmc      as ``chain0``, chain    none        5 min 0 s    PASS
+record ``burst0``     smtbmc      as ``chain0``, chain    none        6 min 21 s   PASS
                       (bitwuzla)  assumed
-record ``burst1``     smtbmc      as ``burst0``, ring 1   none        5 min 32 s   PASS
+record ``burst1``     smtbmc      as ``burst0``, ring 1   none        5 min 52 s   PASS
                       (bitwuzla)
-record ``words0``     smtbmc      as ``burst0``, bursts   none        6 min 54 s   PASS
+record ``words0``     smtbmc      as ``burst0``, bursts   none        8 min 18 s   PASS
                       (bitwuzla)  assumed
-record ``words1``     smtbmc      as ``words0``, ring 1   none        7 min 12 s   PASS
+record ``words1``     smtbmc      as ``words0``, ring 1   none        7 min 41 s   PASS
                       (bitwuzla)
-record ``reach0``     smtbmc      reachability under the  40 cycles   15 min 51 s  PASS, 1 of 1
+reach ``reach0``      smtbmc      reachability under the  40 cycles   11 min 36 s  PASS, 1 of 1
                       (bitwuzla)  assumptions of                                   reached
                                   ``words0``
-record ``reach1``     smtbmc      as ``reach0``, ring 1   40 cycles   18 min 42 s  PASS, 1 of 1
+reach ``reach1``      smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 s  PASS, 1 of 1
                       (bitwuzla)                                                   reached
 ====================  ==========  ======================  ==========  ===========  ==================
 
-The whole run (``formal/run.sh``, which ``make formal`` calls) took 25
-minutes 56 seconds on the shared machine beside other jobs: 1 minute 59
-seconds for the control job, 5 minutes 12 seconds for the DMA job and 18
-minutes 42 seconds for the record job. The jobs run one after another and
-the tasks of one job side by side (``sby -j 2``). Each time in the table is
-the one sby reports for the task, counted from the start of its job, so it
-includes building the model and waiting while other tasks of the job hold
-both process slots. The solvers of the record job ran for 3 minutes 44
-seconds (``chain0``), 3 minutes 3 seconds (``chain1``), under 30 seconds
-(``burst0``, ``burst1``), under 2 minutes (``words0``, ``words1``), 8
-minutes 56 seconds (``reach0``) and 11 minutes 30 seconds (``reach1``). The
-run used 2,770 CPU seconds, 177% of one core on average. The two ``reach``
-tasks take most of the record job, because the search unrolls the whole
-one-ring model 37 times.
+The whole run (``formal/run.sh``, which ``make formal`` calls) took 40
+minutes 46 seconds inside ``make ci`` on the shared machine, beside the
+coverage suite and the mutants: 2 minutes 39 seconds for the control job,
+12 minutes 7 seconds for the DMA job, 17 minutes 40 seconds for the reach job
+and 8 minutes 18 seconds for the record job. The jobs run one after another,
+each with its own 30-minute limit, and the tasks of one job side by side
+(``sby -j 2``). Each time in the table is the elapsed time sby reports for
+the task, so it includes building the model and sharing the cores. The
+``reach`` tasks take the longest, because the search unrolls the whole
+one-ring model 37 times, so they are a job of their own.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -453,9 +449,10 @@ record words                   with no error, the live tags of a held record    
 =============================  ================================================  ========================
 
 An assumption that no reachable state meets would make every induction
-pass. The ``reach0`` and ``reach1`` tasks therefore take every assumption of
-the ``words`` tasks and search from reset for a publication of the followed
-slot after some of its words returned OKAY. Both rings reach it in step 37.
+pass. The ``reach0`` and ``reach1`` tasks of the ``reach`` job
+(``formal/dma/reach.sby``) therefore take every assumption of the ``words``
+tasks and search from reset for a publication of the followed slot after
+some of its words returned OKAY. Both rings reach it in step 37.
 
 Together with the slot rule these give record atomicity. A publication takes
 the first issued slot that is not aborted (slot rule), head moves over
@@ -590,12 +587,9 @@ Limits
 * A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
   The ``system``, slot and record tasks start from reset once, and their
   induction starts from any state that meets the invariants.
-* The ``slot0``, ``slot1`` and ``system`` tasks keep an AXI4 slave, and an
-  AXI4 slave never answers a write with AWLOCK 0 by EXOKAY, which the write
-  master takes as a protocol error. Their harness does not yet assume this,
-  nor hold the write master's halt flag low and its count of completed
-  bursts equal to the harness's own as invariants, so on the present RTL
-  ``slot0`` and ``slot1`` fail induction and ``system`` fails at step 24.
-  With those four lines in a copy of the harness, ``slot0`` (5 min 42 s) and
-  ``slot1`` (4 min 52 s) pass unbounded and ``system`` passes 28 cycles. The
-  halt itself is proved by the ``write`` task.
+* The slot, record, reach and ``system`` tasks keep an AXI4 slave. An AXI4
+  slave never answers a write with AWLOCK 0 by EXOKAY, which the write
+  master takes as a protocol error, so their harness assumes no EXOKAY, and
+  the slot tasks prove as invariants that the write master's halt flag stays
+  low and that its count of bursts with WLAST taken equals the harness's own.
+  The halt itself is proved by the ``write`` task.

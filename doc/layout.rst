@@ -251,9 +251,11 @@ Results
 -------
 
 Each row is one run of ``syn/pnr.sh`` for the piece, as ``make pnr`` calls
-it, with ``KFS_PNR_CORES`` at 3 or 4 on the shared machine beside other jobs. Cells are
-standard cells after detailed placement and in the final database, slack is
-in picoseconds, and wall time is the flow alone, without the check.
+it, on the shared machine beside other jobs, with ``KFS_PNR_CORES`` at 6 for
+``kfs_ingress`` and at 2 to 4 for the others. Cells are standard cells after
+detailed placement and in the final database, slack is in picoseconds, and
+wall time is the flow alone, without the check. Every row passed
+``syn/pnr_check.py``.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +271,16 @@ in picoseconds, and wall time is the flow alone, without the check.
      - Unrouted nets
      - Wall (s)
      - Check
+   * - ``kfs_ingress:10``
+     - 33,417, 34,049
+     - 0
+     - 640.1
+     - 858.2
+     - 52.4
+     - 2.3
+     - 0
+     - 8,776
+     - pass
    * - ``kfs_ctrl:10``
      - 14,799, 15,016
      - 0
@@ -279,25 +291,45 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 0
      - 3,851
      - pass
-   * - ``kfs_dma_axi_write:10``
-     - 9,386, 9,554
+   * - ``kfs_fft_sdf_stage:10:STAGE=6``
+     - 10,853, 10,940
      - 0
-     - 619.4
-     - 849.9
-     - 67.3
-     - 30.6
+     - 797.8
+     - 1,346.0
+     - 83.5
+     - 37.9
      - 0
-     - 2,426
+     - 6,095
      - pass
-   * - ``kfs_twiddle:10``
-     - 8,555, 8,601
+   * - ``kfs_fft_sdf_stage:10:STAGE=4``
+     - 11,852, 12,029
      - 0
-     - 1,008.1
-     - 1,695.5
-     - 67.3
-     - 33.5
+     - 786.8
+     - 1,337.5
+     - 60.6
+     - 28.6
      - 0
-     - 1,693
+     - 4,776
+     - pass
+   * - ``kfs_pfb_lane:10``
+     - 10,070, 10,159
+     - 0
+     - 720.8
+     - 1,321.3
+     - 58.2
+     - 26.9
+     - 0
+     - 2,973
+     - pass
+   * - ``kfs_dma_axi_write:10``
+     - 9,194, 9,366
+     - 0
+     - 582.3
+     - 832.4
+     - 62.8
+     - 28.7
+     - 0
+     - 3,795
      - pass
    * - ``kfs_fft_cmul:10``
      - 9,209, 9,309
@@ -309,12 +341,58 @@ in picoseconds, and wall time is the flow alone, without the check.
      - 0
      - 2,388
      - pass
+   * - ``kfs_twiddle:10``
+     - 8,555, 8,601
+     - 0
+     - 1,008.1
+     - 1,695.5
+     - 67.3
+     - 33.5
+     - 0
+     - 1,693
+     - pass
+   * - ``kfs_sk_eval:10``
+     - 8,163, 8,245
+     - 0
+     - 505.0
+     - 1,216.4
+     - 60.3
+     - 29.4
+     - 0
+     - 2,538
+     - pass
+   * - ``kfs_fft_frame:10``
+     - 5,982, 6,124
+     - 0
+     - 828.9
+     - 948.5
+     - 80.9
+     - 35.8
+     - 0
+     - 3,480
+     - pass
+   * - ``kfs_fft_lane_index:10``
+     - 493, 525
+     - 0
+     - 1,382.3
+     - 1,627.4
+     - 64.5
+     - 34.0
+     - 0
+     - 499
+     - pass
 
-``kfs_ctrl`` was laid out on the present RTL with the present constraint
-file, with ``KFS_PNR_CORES=3``. Its routed netlist leaves reset with every
-control output known in Icarus (``syn/netlist_xcheck``). An earlier layout on
-the RTL before the table access tag, with port delays from the clock port,
-also passed (15,441 cells, setup 354.0 and 726.4 ps, hold 27.4 and 36.2 ps).
+The ``kfs_ctrl`` row is from the RTL before the write response check of the
+DMA, which added the AXI_HALTED status bit to it. Every other row is from the
+present RTL and constraint file. ``kfs_dma_axi_write`` was laid out again
+after the check and passed, and its earlier layout had also passed (9,554
+cells, setup 619.4 and 849.9 ps, hold 67.3 and 30.6 ps).
+
+``kfs_ctrl`` was laid out with ``KFS_PNR_CORES=3``. Its routed netlist leaves
+reset with every control output known in Icarus (``syn/netlist_xcheck``). An
+earlier layout on the RTL before the table access tag, with port delays from
+the clock port, also passed (15,441 cells, setup 354.0 and 726.4 ps, hold
+27.4 and 36.2 ps).
 
 ``kfs_fft_cmul`` was laid out while the port delays still counted from the
 clock port, and ``syn/pnr_check.py`` passed it then (setup 591.0 and
@@ -326,12 +404,19 @@ path runs from the ``data_in`` port into the first partial product register
 Not run
 -------
 
-``kfs_integrator`` at 10 passed clock tree synthesis with the current
-constraint file (1,352 hold buffers), and its detailed routing had not
-finished when this note was written. Every other piece of ``PNR_PIECES`` has
-not been laid out with the current constraint file, ``kfs_ingress``
-included. The one run of ``kfs_ingress`` (old constraint file)
-was stopped in detailed routing by the machine running out of memory, at
-11 GB, beside other layout and simulation jobs. The 42,000 to 45,000-cell
-pieces (``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13) are beyond the
-memory of this machine next to other work.
+These pieces of ``PNR_PIECES`` have no layout yet: ``kfs_filterbank``,
+``kfs_separate`` at 13, ``kfs_fft_sdf_stage`` with ``STAGE`` 0 to 3 and 5,
+``kfs_fft_cross``, ``kfs_fft_rotator_frame``, the three
+``kfs_fft_rotator_index`` pieces, both ``kfs_dma_ring`` pieces,
+``kfs_stokes_channel``, ``kfs_stokes_frame``, ``kfs_pfb_memory``,
+``kfs_sk_control``, ``kfs_sk_channel`` and ``kfs_sk_schedule``.
+``kfs_integrator`` has no finished layout either. Its latest run passed clock
+tree synthesis and global routing and was stopped in the first pass of
+detailed routing, at 11.7 GB, to free memory for other work, and an earlier
+run also ended in detailed routing.
+The runs take from 10 minutes for the smallest piece to 2.5 hours for
+``kfs_ingress`` on this machine beside other work, one large piece at a
+time, so the remaining pieces need several more sessions of layout. The
+42,000 to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0 of
+``kfs_dma`` at 13) must run alone, because ``kfs_ingress`` (34,000 cells)
+already peaked at 11.9 GB in detailed routing.

@@ -101,27 +101,27 @@ initial state on fixed seeds.
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01, 2^17 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, AWREADY and WREADY low 40% of cycles, responses up to 768 cycles late), 2^17 | none | none (4 of 4 ring 0 and 334 of 334 ring 1 records matched, both drop counters 0, 32 bursts outstanding at peak) | `make targets` (`full_rate_full_size`) |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
-| Top-level runs passing (53 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 54 of 54 | `make coverage` |
+| Top-level runs passing (68 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 69 of 69 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
 | Standard cells and cell area at full size, all units | reported | 1,555,554 cells, 212,838.6 um2 (macros 1,856,279.4 um2) | `make synth` |
 | Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +49 ps (`kfs_ctrl`) to +641 ps, every unit | `make timing` |
 | Paths between units against their link budget | 0 or more | every one of 66 links, worst margin 566 ps | `make timing` |
-| RTL line and branch coverage, 2^10 suite | 90% | 98.8% lines, 97.0% branches | `make coverage` |
+| RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.2% branches | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
-| Formal proofs | pass | every task: commit (unbounded), DMA write master (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding), DMA system (28 cycles) | `make formal` |
-| Layout, sign-off at both corners | every piece | `kfs_ctrl` (15,016 cells, DRC 0, setup +382.5/+738.9 ps, hold +80.9/+36.0 ps at WC/BC), `kfs_fft_cmul`, `kfs_twiddle` and `kfs_dma_axi_write` at 10 pass, the other pieces are not laid out (see Known issues) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl`, `kfs_dma`, `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise` | `make netlist` |
+| Formal proofs | pass | every task: commit (unbounded), DMA write master with a free slave that may break AXI4, halt included (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding, with a reachability check that a publication is reached), DMA system (28 cycles) | `make formal` |
+| Layout, sign-off at both corners | every piece | 11 of 32 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle` and two FFT lane stages; the other pieces are not laid out (see Known issues) | `make pnr` |
+| Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl` and `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise`, all on the present RTL; `kfs_dma` passed both on earlier RTL and was not run again on the present RTL | `make netlist` |
 
-The `make targets` figures come from one run on the RTL before the timing
-changes of the control unit, the DMA ingest and the FFT multiplier, the
-shared RAM read multiplexer, the table access tag and the handling of a
-write response with nothing outstanding. Those changes keep every port cycle
-and result in normal traffic, which the unit tests and the top-level suite
-show. The `make synth` figures come from the RTL before the read multiplexer,
-the table tag and the last DMA ingest change, which change no memory.
-`make netlist` ran on the RTL before the table tag and the stray-response
-change, which touch `kfs_ctrl`, `kfs_dma` and the table responders, and
-`kfs_ctrl` and `kfs_ingress` passed again on the present RTL.
+The `make targets`, `make synth` and `make timing` figures come from runs on
+earlier RTL. Since the `make targets` run, the control unit, the DMA ingest
+and the FFT multiplier were retimed, the RAM wrappers got a shared read
+multiplexer, table accesses got a tag, the DMA got its write response check,
+and the PFB, FFT, Stokes and SK units were split into submodules for layout.
+Each of these keeps every port cycle and result in normal traffic, which
+the unit tests and the top-level suite show, and the splits were also
+compared cycle by cycle with the modules they replace. None of them changes
+a memory, so the SRAM figure stands. The cell counts and slack of
+`make synth` and `make timing` were not measured again after them.
 
 `doc/synthesis.rst` gives the bits, macros, cells and area per unit,
 `doc/timing.rst` the slack per unit and the check of paths between units,
@@ -139,35 +139,39 @@ piece is a whole unit or a submodule with its parameters, at the smallest
 size that keeps it near 30,000 cells, because the flow routes about 30,000
 cells an hour here and 60,000 cells need about 18 GB. Most pieces are at
 `LOG2_POINTS`=10. `kfs_separate` and ring 0 of `kfs_dma` are at 13, where
-their RAM banks are macros rather than flops. The FFT is laid out by its
-stages, multiplier, twiddle generator and cross-lane stage. `doc/layout.rst`
-lists the pieces with their cell counts.
+their RAM banks are macros rather than flops. Units that stay larger at 10
+(the FFT, PFB, Stokes, SK and DMA) only connect submodules, and those are
+laid out one by one, so every flop and gate of the design sits in some
+piece. `doc/layout.rst` lists the pieces with their cell counts and results.
 
 ## Status
 
 Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
-with an AXI slave that keeps the AXI4 rules. The block is not released,
-because the layout sign-off of `make pnr` covers only part of the design.
+with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
+detected and halts the DMA, except for the one case listed below. The block
+is not released, because the layout sign-off of `make pnr` covers only part
+of the design.
 
 ## Known issues
 
-- Layout is complete for four pieces only: `kfs_ctrl`, `kfs_fft_cmul`,
-  `kfs_twiddle` and `kfs_dma_axi_write` at 10. The one run of
-  `kfs_ingress` was stopped in detailed routing when the machine ran out of
-  memory beside other jobs, and the other pieces have not been run. `kfs_stokes`, `kfs_pfb` and `kfs_sk`
-  (85,000 to 115,000 cells at 10) need a split of their own logic before they
-  fit a layout run here, and the glue logic of `kfs_fft`, its rotators and
-  `kfs_dma` around their submodules is in no piece.
+- Layout sign-off covers 11 of the 32 pieces of `PNR_PIECES`
+  (`doc/layout.rst`, Results and Not run). The rest have no layout yet,
+  among them `kfs_integrator`, `kfs_filterbank`, `kfs_separate`, five FFT
+  lane stages, the DMA rings and the Stokes, PFB memory and SK control
+  pieces, because one run takes up to 2.5 hours on this machine beside other
+  work and the two runs of `kfs_integrator` both ended in detailed routing
+  (memory, then time). `kfs_ctrl` was laid out on the RTL before its
+  AXI_HALTED status bit.
 - No netlist of `kfs_top` exists, so no netlist test covers the whole block.
-  `kfs_fft` and `kfs_separate` (about 490,000 and 248,000 cells at 10) have
-  no netlist test, and the netlist tests are zero-delay. Only `kfs_ctrl` and
-  `kfs_ingress` have passed their netlist tests on the present RTL.
-- The DMA's slot rule and record atomicity (every word of a published
-  record written and answered OKAY) are proved unbounded only for one ring at
-  a time, in runs with at most seven records per ring and seven bursts
-  outstanding, and above that by their assertions in simulation. On the
-  whole DMA with both rings the watched-word rule is proved only to depth 28,
+  `kfs_fft` and `kfs_separate` (about 495,000 and 248,000 cells at 10) have
+  no netlist test, the netlist tests are zero-delay, and the `kfs_dma`
+  netlist was not tested again after the write response check.
+- Record atomicity (every word of a published record written and answered
+  OKAY, records in order from head) and the slot rule are proved unbounded
+  for one ring at a time, in runs with at most seven records per ring and
+  seven bursts outstanding, and above that by their assertions in
+  simulation. With both rings together the proof is bounded at 28 cycles,
   where no record is published yet.
 - A table answer is matched to its access by a 4-bit tag, so an answer that
   comes more than 15 accesses late could still be taken. Every unit answers
@@ -176,10 +180,8 @@ because the layout sign-off of `make pnr` covers only part of the design.
   cannot be told from a legal response: a slave that answers one burst
   twice while a later burst has already sent its WLAST. The duplicate is
   taken as the later burst's response, and until a response is found
-  illegal a record may be published before its last words are written.
-- `make formal` fails the DMA `slot0`, `slot1` and `system` tasks on the
-  present RTL, because their harness lets the slave answer EXOKAY, which now
-  halts the DMA (Formal proofs, DMA Limits). The `write` task passes.
+  illegal a record may be published before its last words are written. No
+  AXI4 master with one ID can see this.
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
 - The specification bounds the drain of the chain after a STOP only from
