@@ -159,9 +159,9 @@ of the design.
   (`doc/layout.rst`, Results and Not run). The rest have no layout yet,
   among them `kfs_integrator`, `kfs_filterbank`, `kfs_separate`, five FFT
   lane stages, the DMA rings and the Stokes, PFB memory and SK control
-  pieces, because one run takes up to 2.5 hours on this machine beside other
-  work and the two runs of `kfs_integrator` both ended in detailed routing
-  (memory, then time). `kfs_ctrl` was laid out on the RTL before its
+  pieces, because one run took up to 2.5 hours on the shared development
+  machine, and both runs of `kfs_integrator` ended in detailed routing (the
+  first out of memory, the second stopped to free memory for other work). `kfs_ctrl` was laid out on the RTL before its
   AXI_HALTED status bit.
 - No netlist of `kfs_top` exists, so no netlist test covers the whole block.
   `kfs_fft` and `kfs_separate` (about 495,000 and 248,000 cells at 10) have
