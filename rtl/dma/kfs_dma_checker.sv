@@ -802,11 +802,7 @@ module kfs_dma_checker
         end
       end
       if (legal_response) begin
-        if (!m_axi_bresp[1]
-            && response_tags[0].generation
-               == slot_generation[response_tags[0].ring][response_tags[0].slot[3:0]]
-            && 5'(response_tags[0].slot - publish_ptr[response_tags[0].ring])
-               < allocated_slots[response_tags[0].ring]) begin
+        if (!m_axi_bresp[1] && response_live) begin
           okay_words[response_tags[0].ring][response_tags[0].slot[3:0]] <=
               okay_words[response_tags[0].ring][response_tags[0].slot[3:0]]
               + 32'(response_tags[0].len) + 1;
