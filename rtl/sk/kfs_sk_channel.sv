@@ -17,7 +17,7 @@ module kfs_sk_channel
 );
 
   localparam int unsigned LAST_STAGE = 14;
-  localparam logic [SK_S2_W-1:0] S2Max = '1;
+  localparam logic [SK_S2_W-1:0] S2_MAX = '1;
 
   // SQUARES AND STOKES I
   kfs_stokes_t data_s1;
@@ -39,7 +39,7 @@ module kfs_sk_channel
     logic [32:0] half;
     half = (shift == 5'd0) ? 33'd0 : (33'd1 << (shift - 1'b1));
     rounded = (33'(square) + half) >> shift;
-    return (rounded > 33'(S2Max)) ? S2Max : rounded[SK_S2_W-1:0];
+    return (rounded > 33'(S2_MAX)) ? S2_MAX : rounded[SK_S2_W-1:0];
   endfunction
 
   always_ff @(posedge clk) begin
@@ -72,7 +72,7 @@ module kfs_sk_channel
     for (int s = 5; s < LAST_STAGE; s++) begin
       old_q[s] <= old_q[s-1];
     end
-    saturated_q[5] <= (old_q[4].s2_x == S2Max) | (old_q[4].s2_y == S2Max);
+    saturated_q[5] <= (old_q[4].s2_x == S2_MAX) | (old_q[4].s2_y == S2_MAX);
     for (int s = 6; s < LAST_STAGE; s++) begin
       saturated_q[s] <= saturated_q[s-1];
     end
@@ -85,7 +85,7 @@ module kfs_sk_channel
                                                 input logic [SK_S2_W-1:0] term);
     logic [SK_S2_W:0] total;
     total = (SK_S2_W + 1)'(sum) + (SK_S2_W + 1)'(term);
-    return total[SK_S2_W] ? S2Max : total[SK_S2_W-1:0];
+    return total[SK_S2_W] ? S2_MAX : total[SK_S2_W-1:0];
   endfunction
 
   always_ff @(posedge clk) begin
