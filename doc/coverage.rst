@@ -190,6 +190,8 @@ Cover point                    Condition                                        
 ``apb_error_response``         an APB access ends with PSLVERR                     **0**
 ``table_write_refused``        a unit refuses a table access                       **0**
 ``interrupt_raised``           the interrupt output rises                          **0**
+``drain_at_stop_bound``        the chain first goes idle exactly B cycles after    not run
+                               a STOP's access cycle
 ``reset_while_running``        rst_n is asserted while the chain runs              10
 ``zero_filled_cycle``          a lane valid drops while running                    11
 ``histogram_forwarded``        two histogram samples meet on one bin               67
@@ -211,6 +213,9 @@ Cover point                    Condition                                        
 ``axi_error_taken``            a write response carries an error                   1
 ``publish_after_axi_error``    a record is published after error recovery          243
 =============================  ==================================================  =======
+
+``drain_at_stop_bound`` was added after this run. The scenario
+``stop_drain_bound`` is made to reach it, and its count is not measured yet.
 
 The ten missed points are reached in the unit tests but in no top-level
 scenario:

@@ -452,6 +452,59 @@ the DMA drops whole. A STOP also cancels a waiting START or START_PPS and an
 untaken commit (see Commit). A STOP while stopped still pulses the output,
 which the ingress ignores.
 
+The drain is fixed by the last pin beat p of the run, that is the last beat
+of the spectrum that holds pin beat a+1. With M = N/8 and m = LOG2_POINTS - 3,
+a run of five spectra or more leaves the chain first idle in cycle p + D, with
+
+.. math::
+
+   D = 2M + m + 3\lfloor (m-1)/2 \rfloor + 52 + d
+
+The first terms are the path of the last pin beat to the filterbank input:
+ingress 8, PFB 7, FFT M + m + 3 floor((m-1)/2) + 10, separation M + 6,
+Stokes 7 and SK 14 cycles. The tail d is set by the filterbank settings with
+which the run's last spectrum was made:
+
+=====  ================================================================
+d      Case
+=====  ================================================================
+15     ``fb_enable`` is 1 and the last spectrum completes the S spectra
+       of a filterbank record
+9      ``fb_enable`` is 1 and the last spectrum leaves its record
+       incomplete
+6      ``fb_enable`` is 0
+=====  ================================================================
+
+Runs of four spectra or fewer are shorter, because the PFB withholds the
+first three spectra of a run:
+
+* A run of three spectra or fewer sends nothing past the PFB, and the chain
+  is first idle in cycle p + 9.
+* A run of exactly four spectra is first idle in cycle p + 16, while its one
+  spectrum is still inside the FFT. ``chain_busy`` rises again when that
+  spectrum leaves the FFT (cycle p + 16 + m + 3 floor((m-1)/2) + 10) and
+  once more when it leaves the separation, and the chain is idle from
+  cycle p + D on. A START held during this drain starts in cycle p + 17.
+
+Pin beat a+1 lies at most M - 1 beats before p, so the chain is idle in
+cycle a + B at the latest, with
+
+.. math::
+
+   B = 3M + m + 3\lfloor (m-1)/2 \rfloor + 67
+
+B is reached when pin beat a+1 is the first beat of a spectrum and d is 15.
+A START whose access cycle is a + B or later, with no run started since the
+STOP, starts at once, with its start pulse in the cycle after its access
+cycle.
+
+==============  ========  ========  ========  ========
+LOG2_POINTS     10        11        12        17
+==============  ========  ========  ========  ========
+D with d = 15   339       596       1,112     32,867
+B               467       852       1,624     49,251
+==============  ========  ========  ========  ========
+
 Commit
 ------
 
@@ -754,7 +807,9 @@ STOP against a taken commit                commit completes when A reaches the f
                                            chain is idle
 STOP in the cycle the commit is taken      take wins, commit completes
 STOP against an open record                the record is aborted and dropped whole by the DMA
-START while draining                       held (START_PENDING) until the chain is idle
+START while draining                       held (START_PENDING) until the chain is idle, which
+                                           is at most B cycles after the STOP's access cycle
+                                           (see Stop)
 START while running                        refused with PSLVERR
 START_PPS and an accepted edge with the    edge skipped, the start waits for the next accepted edge
 chain busy

@@ -4,7 +4,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 log2=${1:-10}
 mode=${2:-rtl}
-units="ingress pfb fft separate stokes sk integrator filterbank dma ctrl"
+units="ingress pfb fft separate stokes sk integrator filterbank dma ctrl top"
 out=$root/build/top/obj_${mode}_${log2}
 # Netlist mode swaps the units of KFS_TB_NETLIST_UNITS for KFS_TB_NETLIST_FILES
 netlist_units=""

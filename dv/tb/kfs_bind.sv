@@ -105,4 +105,9 @@ bind kfs_ctrl kfs_ctrl_checker u_ctrl_checker (
 );
 `endif
 
+// The drain checker sits at the top, where chain_busy is formed
+`ifdef KFS_CHECKER_TOP_SIZED
+`KFS_BIND_SIZED(top)
+`endif
+
 `default_nettype wire

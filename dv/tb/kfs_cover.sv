@@ -19,6 +19,7 @@ module kfs_cover
     input logic apb_pslverr,
     input logic table_refused,
     input logic irq,
+    input logic drain_worst,      // first idle cycle after a STOP at the drain bound
 
     // Signal path
     input logic                              zero_filled_event,
@@ -106,6 +107,9 @@ module kfs_cover
 
   interrupt_raised :
   cover property (@(posedge clk) disable iff (!rst_sync_n) irq && !irq_q);
+
+  drain_at_stop_bound :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) drain_worst);
 
   // The reset pin is sampled on purpose here, to see a reset arrive during a run.
   /* verilator lint_off SYNCASYNCNET */
@@ -197,6 +201,7 @@ bind kfs_top kfs_cover u_cover (
                          || (pfb_ctrl_table_rsp.done && pfb_ctrl_table_rsp.error)
                          || (filterbank_ctrl_table_rsp.done && filterbank_ctrl_table_rsp.error)),
     .irq(irq),
+    .drain_worst(u_top_checker.drain_worst),
     .zero_filled_event(ingress_ctrl_zero_filled_event),
     .histogram_forward(|u_ingress.u_histogram.stage_forward_q),
     .fft_overflow(fft_ctrl_overflow),
