@@ -245,6 +245,19 @@ Later findings
      - DMA unit test ``burstless_abort`` (``dma_unit``). Formal job ``dma``
        (``system``, bounded) and the SVA twins ``a_publish_slot0`` and
        ``a_publish_slot1`` in every test.
+   * - A run of exactly four spectra read idle 16 cycles after its last pin
+       beat, while its one spectrum was inside the FFT, because
+       ``chain_busy`` saw only the stream valids between units. A START held
+       in that drain started at once, and the old spectrum reached the
+       filterbank after the new run's start. Found while deriving the drain
+       bound of the interface note.
+     - serious
+     - The FFT and the separation report a frame they hold between its last
+       input beat and its first output beat (``fft_busy``,
+       ``separate_busy``), and ``chain_busy`` includes both.
+     - Drain assertions ``a_drain_not_early`` and ``a_drain_not_late`` of
+       ``kfs_top_checker`` in every top-level case. Busy assertions in the
+       FFT and separation checkers (``fft_unit``, ``separate_unit``).
 
 Review of the single-port reorder buffer
 ----------------------------------------

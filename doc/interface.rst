@@ -454,7 +454,7 @@ which the ingress ignores.
 
 The drain is fixed by the last pin beat p of the run, that is the last beat
 of the spectrum that holds pin beat a+1. With M = N/8 and m = LOG2_POINTS - 3,
-a run of five spectra or more leaves the chain first idle in cycle p + D, with
+a run of four spectra or more leaves the chain first idle in cycle p + D, with
 
 .. math::
 
@@ -475,16 +475,11 @@ d      Case
 6      ``fb_enable`` is 0
 =====  ================================================================
 
-Runs of four spectra or fewer are shorter, because the PFB withholds the
-first three spectra of a run:
-
-* A run of three spectra or fewer sends nothing past the PFB, and the chain
-  is first idle in cycle p + 9.
-* A run of exactly four spectra is first idle in cycle p + 16, while its one
-  spectrum is still inside the FFT. ``chain_busy`` rises again when that
-  spectrum leaves the FFT (cycle p + 16 + m + 3 floor((m-1)/2) + 10) and
-  once more when it leaves the separation, and the chain is idle from
-  cycle p + D on. A START held during this drain starts in cycle p + 17.
+A run of three spectra or fewer sends nothing past the PFB, because the PFB
+withholds the first three spectra of a run, and the chain is first idle in
+cycle p + 9. ``chain_busy`` also covers a frame held inside the FFT or the
+separation, where no stream valid shows it, so a run of four spectra, whose
+one frame passes the FFT alone, drains like a longer run.
 
 Pin beat a+1 lies at most M - 1 beats before p, so the chain is idle in
 cycle a + B at the latest, with

@@ -13,7 +13,8 @@ module kfs_fft
     input kfs_complex_lanes_t pfb_fft_data,
     output kfs_frame_t fft_separate_frame,
     output kfs_complex_lanes_t fft_separate_data,
-    output logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow
+    output logic [FFT_STAGES_MAX-1:0] fft_ctrl_overflow,
+    output logic fft_busy
 );
 
   localparam int unsigned POSITION_W = LOG2_POINTS - LOG2_LANES;  // m
@@ -75,7 +76,8 @@ module kfs_fft
       .cross_saturated    (cross_saturated),
       .fft_separate_frame (fft_separate_frame),
       .fft_separate_data  (fft_separate_data),
-      .fft_ctrl_overflow  (fft_ctrl_overflow)
+      .fft_ctrl_overflow  (fft_ctrl_overflow),
+      .fft_busy           (fft_busy)
   );
 
   // LANE STAGES

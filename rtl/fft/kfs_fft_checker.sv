@@ -11,7 +11,8 @@ module kfs_fft_checker
     input kfs_frame_t       fft_separate_frame,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [1:0] write_pointer_q,
-    input logic       [1:0] read_pointer_q
+    input logic       [1:0] read_pointer_q,
+    input logic             fft_busy
 );
 
   localparam int unsigned FRAME_CYCLES = 1 << (LOG2_POINTS - LOG2_LANES);
@@ -63,5 +64,16 @@ module kfs_fft_checker
       fft_separate_frame.valid
   ) |-> fft_separate_frame.frame_start)
   else $error("output run does not begin with frame_start");
+
+  // BUSY
+  // The chain reads idle without fft_busy between a frame's last input beat
+  // and its first output beat.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfb_fft_frame.valid && pfb_fft_frame.frame_end |=> fft_busy)
+  else $error("fft_busy low after a frame entered");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_separate_frame.valid && fft_separate_frame.frame_start |-> fft_busy)
+  else $error("fft_busy low at a frame's first output beat");
 
 endmodule

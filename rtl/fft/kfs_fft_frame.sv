@@ -23,7 +23,8 @@ module kfs_fft_frame
     input  logic               [               2:0] cross_saturated,
     output kfs_frame_t                              fft_separate_frame,
     output kfs_complex_lanes_t                      fft_separate_data,
-    output logic               [FFT_STAGES_MAX-1:0] fft_ctrl_overflow
+    output logic               [FFT_STAGES_MAX-1:0] fft_ctrl_overflow,
+    output logic                                    fft_busy
 );
 
   localparam int unsigned LANE_STAGES = POSITION_W;
@@ -139,6 +140,10 @@ module kfs_fft_frame
   assign fft_separate_frame.frame_end   = output_end_q;
   assign fft_separate_frame.tag         = output_tag_q;
   assign fft_separate_frame.status      = output_status_q;
+
+  // A frame is held from its last input beat to its last output beat, when
+  // neither stream valid shows it.
+  assign fft_busy                       = write_pointer_q != read_pointer_q;
 
   // OVERFLOW PULSES
   logic [FFT_STAGES_MAX-1:0] overflow_next;

@@ -10,7 +10,8 @@ module kfs_separate
     input  kfs_complex_lanes_t fft_separate_data,
     output kfs_frame_t         separate_stokes_frame,
     output kfs_channels_t      separate_stokes_x,
-    output kfs_channels_t      separate_stokes_y
+    output kfs_channels_t      separate_stokes_y,
+    output logic               separate_busy
 );
 
   // SIZES
@@ -132,6 +133,9 @@ module kfs_separate
       end
     end
   end
+
+  // A frame is being read out from its last input beat on
+  assign separate_busy = read_run_q;
 
   // TAG AND STATUS
   // The tag of the frame being read stays in read_tag_q for a whole frame,

@@ -17,6 +17,7 @@ module kfs_separate_checker
     input logic       [READ_LATENCY-1:0][      2:0]             issued_control_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                 read_run_q,
+    input logic                                                 separate_busy,
     input logic       [     PHASE_W-1:0]                        phase_q,
     input logic                                                 read_s1,
     input logic                                                 start_s1,
@@ -142,5 +143,16 @@ module kfs_separate_checker
       |-> fft_separate_frame.frame_start);
 
   /* verilator lint_on SYNCASYNCNET */
+
+  // BUSY
+  // The chain reads idle without separate_busy between a frame's last input
+  // beat and its first output beat.
+  a_busy_after_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_separate_frame.valid && fft_separate_frame.frame_end |=> separate_busy);
+
+  a_busy_at_output_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      separate_stokes_frame.valid && separate_stokes_frame.frame_start |-> separate_busy);
 
 endmodule

@@ -150,6 +150,8 @@ module kfs_top
   kfs_record_ctrl_t                                 integrator_dma_ctrl;
   kfs_dump_data_t                                   integrator_dma_data;
   kfs_header_t                                      integrator_dma_header;
+  logic                                             fft_busy;
+  logic                                             separate_busy;
   logic                                             integrator_busy;
   kfs_record_ctrl_t                                 filterbank_dma_ctrl;
   logic                 [     AXI_DATA_W-1:0]       filterbank_dma_data;
@@ -157,9 +159,10 @@ module kfs_top
   logic                                             filterbank_busy;
 
   // The chain is busy while any frame or record is still in flight
-  assign chain_busy = ingress_pfb_frame.valid | pfb_fft_frame.valid | fft_separate_frame.valid
-                    | separate_stokes_frame.valid | stokes_sk_frame.valid
-                    | sk_filterbank_frame.valid | integrator_busy | filterbank_busy;
+  assign chain_busy = ingress_pfb_frame.valid | pfb_fft_frame.valid | fft_busy
+                    | fft_separate_frame.valid | separate_busy | separate_stokes_frame.valid
+                    | stokes_sk_frame.valid | sk_filterbank_frame.valid | integrator_busy
+                    | filterbank_busy;
 
   // INGRESS
   kfs_ingress #(
@@ -221,7 +224,8 @@ module kfs_top
       .pfb_fft_data      (pfb_fft_data),
       .fft_separate_frame(fft_separate_frame),
       .fft_separate_data (fft_separate_data),
-      .fft_ctrl_overflow (fft_ctrl_overflow)
+      .fft_ctrl_overflow (fft_ctrl_overflow),
+      .fft_busy          (fft_busy)
   );
 
   // A spectrum's own overflow bit is on its output frame_end beat, so control
@@ -239,7 +243,8 @@ module kfs_top
       .fft_separate_data    (fft_separate_data),
       .separate_stokes_frame(separate_stokes_frame),
       .separate_stokes_x    (separate_stokes_x),
-      .separate_stokes_y    (separate_stokes_y)
+      .separate_stokes_y    (separate_stokes_y),
+      .separate_busy        (separate_busy)
   );
 
   // STOKES

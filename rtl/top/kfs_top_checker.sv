@@ -23,11 +23,6 @@ module kfs_top_checker
   localparam int unsigned STOP_BOUND = FRAME_CYCLES + DRAIN_MAX;
   localparam int unsigned COUNT_W = $clog2(STOP_BOUND + 2);
 
-  // The one frame of a four-spectrum run is inside the FFT, where no valid of
-  // chain_busy sees it, when the PFB output falls, so the chain reads idle in
-  // the next cycle and busy again when the frame leaves the FFT.
-  localparam int unsigned DRAIN_ONE_FRAME = 16;
-
   logic chain_idle;
 
   assign chain_idle = !chain_busy && !ingress_ctrl_running;
@@ -38,7 +33,7 @@ module kfs_top_checker
   logic                  run_q;
   logic                  stop_seen_q;
   logic [FRAME_BITS-1:0] position_q;
-  logic [           2:0] spectra_q;  // spectra begun, saturates at 5
+  logic [           2:0] spectra_q;  // spectra begun, saturates at 4
   logic                  in_run;
   logic [FRAME_BITS-1:0] position;
   logic [           2:0] spectra;
@@ -61,7 +56,7 @@ module kfs_top_checker
       run_q       <= in_run && !last_beat;
       stop_seen_q <= in_run && !last_beat && (stop_seen_q || ctrl_ingress_stop);
       position_q  <= position + 1'b1;
-      if (frame_last && spectra != 3'd5) begin
+      if (frame_last && spectra != 3'd4) begin
         spectra_q <= spectra + 1'b1;
       end else begin
         spectra_q <= spectra;
@@ -114,9 +109,6 @@ module kfs_top_checker
     if (drain_spectra_q <= 3'd3) begin
       drain_low  = COUNT_W'(DRAIN_WARM_UP);
       drain_high = COUNT_W'(DRAIN_WARM_UP);
-    end else if (drain_spectra_q == 3'd4) begin
-      drain_low  = COUNT_W'(DRAIN_ONE_FRAME);
-      drain_high = COUNT_W'(DRAIN_ONE_FRAME);
     end else begin
       drain_low  = COUNT_W'(DRAIN_MIN);
       drain_high = COUNT_W'(DRAIN_MAX);

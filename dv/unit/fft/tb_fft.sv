@@ -13,6 +13,7 @@ module tb_fft;
   kfs_frame_t                              fft_separate_frame;
   kfs_complex_lanes_t                      fft_separate_data;
   logic               [FFT_STAGES_MAX-1:0] fft_ctrl_overflow;
+  logic                                    fft_busy;
 
   kfs_fft #(
       .LOG2_POINTS(LOG2_POINTS)
@@ -24,7 +25,8 @@ module tb_fft;
       .pfb_fft_data      (pfb_fft_data),
       .fft_separate_frame(fft_separate_frame),
       .fft_separate_data (fft_separate_data),
-      .fft_ctrl_overflow (fft_ctrl_overflow)
+      .fft_ctrl_overflow (fft_ctrl_overflow),
+      .fft_busy          (fft_busy)
   );
 
   // The tag queue pointers live in the frame submodule
@@ -36,7 +38,8 @@ module tb_fft;
       .pfb_fft_frame     (pfb_fft_frame),
       .fft_separate_frame(fft_separate_frame),
       .write_pointer_q   (write_pointer_q),
-      .read_pointer_q    (read_pointer_q)
+      .read_pointer_q    (read_pointer_q),
+      .fft_busy          (fft_busy)
   );
 
   initial clk = 1'b0;

@@ -25,6 +25,7 @@ module tb_separate;
   kfs_frame_t         separate_stokes_frame;
   kfs_channels_t      separate_stokes_x;
   kfs_channels_t      separate_stokes_y;
+  logic               separate_busy;
 
   kfs_separate #(
       .LOG2_POINTS(LOG2_POINTS)
@@ -35,7 +36,8 @@ module tb_separate;
       .fft_separate_data    (fft_separate_data),
       .separate_stokes_frame(separate_stokes_frame),
       .separate_stokes_x    (separate_stokes_x),
-      .separate_stokes_y    (separate_stokes_y)
+      .separate_stokes_y    (separate_stokes_y),
+      .separate_busy        (separate_busy)
   );
 
   bind kfs_separate kfs_separate_checker #(.LOG2_POINTS(LOG2_POINTS)) u_checker (.*);

@@ -190,12 +190,5 @@ of the design.
   the new run and check it against a window whose upper end, eight frames
   after the old run's last pin beat, is the model's reading. The checker
   `rtl/top/kfs_top_checker.sv` asserts the drain in every top-level run.
-- A run of exactly four spectra reads idle (`chain_busy` and
-  `ingress_ctrl_running` low) 16 cycles after its last pin beat, while its
-  one spectrum is still inside the FFT, because `chain_busy` sees only the
-  valids between units. A START held in that drain starts then, and the old
-  spectrum reaches the filterbank after the new run's start, where its
-  restart loads the settings in `cfg` at that time. No test covers such a
-  run with changed settings.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
