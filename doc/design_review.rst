@@ -258,6 +258,8 @@ Later findings
      - Drain assertions ``a_drain_not_early`` and ``a_drain_not_late`` of
        ``kfs_top_checker`` in every top-level case. Busy assertions in the
        FFT and separation checkers (``fft_unit``, ``separate_unit``).
+       Scenario ``start_held_four`` (held START after a four-spectrum run,
+       with new settings, start cycle and STATUS checked against the model).
 
 Review of the single-port reorder buffer
 ----------------------------------------

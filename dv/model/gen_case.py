@@ -40,61 +40,13 @@ def write_stats(path, stats):
                 f.write('%s = %d\n' % (name, value))
 
 
-def observed_starts(case, path):
-    """Start beats of the runs whose START was held while the chain drained, from
-    the PPS count and sample offset in the headers of their published records
-    (a record log of a first pass over the same stimulus)."""
-    sizes = Sizes(case['log2_points'])
-    frame = sizes.frame_cycles
-    seen = []
-    with open(path) as f:
-        for line in f:
-            ring, spectrum, count, pps_count, offset = line.split()
-            seen.append((int(ring), int(spectrum, 16), int(count), int(pps_count), int(offset)))
-    observed = {}
-    for _ in range(8):
-        case = dict(case, observed_starts=dict(observed))
-        plan = control.plan(case, sizes)
-        runs = [run for run in plan.runs if run.get('start_how') == 'provisional']
-        if not runs:
-            return observed
-        run = runs[0]
-        count = run['configs'][0][1]
-        records = sorted(item for item in seen if item[2] == count)
-        if not records:
-            raise ValueError('run %d (config count %d) published no record to observe its start'
-                             % (run['index'], count))
-        beats = set()
-        for ring, spectrum, _, pps_count, offset in records:
-            first = run['start_access'] + spectrum * frame
-            last = first + (control.DRAIN_FRAMES + 8) * frame
-            found = [beat for beat in range(first, last)
-                     if plan.time_base(beat) == (pps_count, offset)]
-            if len(found) != 1:
-                raise ValueError('ring %d record %d of run %d: PPS count %d offset %d is no pin '
-                                 'beat within %d frames of the START' % (
-                                     ring, spectrum, run['index'], pps_count, offset,
-                                     control.DRAIN_FRAMES + 8))
-            beats.add(found[0] - spectrum * frame)
-        if len(beats) != 1:
-            raise ValueError('run %d: the records disagree on the start beat: %s'
-                             % (run['index'], sorted(beats)))
-        observed[run['index']] = beats.pop()
-        print('run %d: start observed at pin beat %d (START in cycle %d)'
-              % (run['index'], observed[run['index']], run['start_access']))
-    raise ValueError('too many held starts')
-
-
 def main():
     parser = argparse.ArgumentParser(description='Writes the stimulus and expected records of one scenario.')
     parser.add_argument('name')
     parser.add_argument('outdir')
-    parser.add_argument('--record-log', help='record headers of a first pass, for held starts')
     args = parser.parse_args()
 
     case = scenario.load(args.name)
-    if args.record_log:
-        case['observed_starts'] = observed_starts(case, args.record_log)
     result = chain.run_case(case)
     os.makedirs(args.outdir, exist_ok=True)
 
@@ -129,13 +81,6 @@ def main():
                                                      fault['latest'])
                                        for fault in host['axi_fault'])
     config.update(case.get('testbench', {}))
-    held = [run for run in result.plan.runs if run.get('start_how') == 'provisional']
-    if held:
-        # a second pass takes the start from the first pass's record headers
-        config['observe'] = 'starts'
-    if case.get('observed_starts'):
-        config['observed_starts'] = ','.join('%d:%d' % item
-                                             for item in sorted(case['observed_starts'].items()))
     with open(os.path.join(args.outdir, 'tb.cfg'), 'w') as f:
         f.write(''.join('%s=%s\n' % (key, value) for key, value in config.items()))
     write_records(os.path.join(args.outdir, 'expected_ring0.txt'), result.records[0])

@@ -834,7 +834,7 @@ package kfs_tb_pkg;
     longint matched[RINGS];
     longint header_drops[RINGS];
     int unsigned mismatch_print_limit = 8;
-    int record_log_fd = 0;  // header times of published records, for cases that observe a start
+    int record_log_fd = 0;  // header times of published records
 
     // Header fields compared by name
     kfs_header_field_t fields[$];

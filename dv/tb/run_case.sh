@@ -30,20 +30,6 @@ if ! python3 dv/model/gen_case.py "$name" "$out" > "$out/gen.log" 2>&1; then
 fi
 seed=$(sed -n 's/^seed=//p' "$out/tb.cfg")
 
-# A START held while the chain drains starts in a cycle that only the record
-# headers show, so a first pass over the same stimulus logs them for the model.
-if grep -q '^observe=' "$out/tb.cfg"; then
-  timeout "${KFS_TB_TIMEOUT:-900}" "$binary" +case_dir="$out" +verilator+rand+reset+2 \
-    +verilator+seed+"${seed:-1}" +record_log="$out/observed_records.txt" \
-    ${COVERAGE_DIR:++verilator+coverage+file+$out/observe_coverage.dat} "$@" > "$out/observe.log" 2>&1
-  if ! python3 dv/model/gen_case.py "$name" "$out" --record-log "$out/observed_records.txt" \
-      > "$out/gen.log" 2>&1 || grep -q '^observe=' "$out/tb.cfg"; then
-    tail -5 "$out/gen.log"
-    echo "FAIL: $label: held start not taken from the first pass (logs in $out/observe.log, $out/gen.log)"
-    exit 1
-  fi
-  grep '^run .*observed' "$out/gen.log" | sed "s/^/  $label: /"
-fi
 timeout "${KFS_TB_TIMEOUT:-900}" "$binary" +case_dir="$out" +verilator+rand+reset+2 \
   +verilator+seed+"${seed:-1}" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/top_$label.dat} "$@" > "$out/sim.log" 2>&1
 status=$?

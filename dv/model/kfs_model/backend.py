@@ -199,6 +199,12 @@ class SkIntegrator:
             del self.log[s]
 
 
+def time_sum(cfg):
+    """Spectra per filterbank record, S."""
+    s = cfg['fb_time_sum']
+    return 1 if s == 0 else min(s, 256)
+
+
 class Filterbank:
     def __init__(self, channels):
         self.channels = channels
@@ -215,8 +221,7 @@ class Filterbank:
     def restart(self, spectrum):
         cfg = spectrum.cfg
         c = min(cfg['fb_channel_log2'], 6)
-        s = cfg['fb_time_sum']
-        s = 1 if s == 0 else min(s, 256)
+        s = time_sum(cfg)
         code = min(cfg['fb_bits'], 2)  # 2 and 3 both select 2 bits
         self.segment = {'A': spectrum.number, 'enable': cfg['fb_enable'], 'c': c, 'S': s,
                         'code': code, 'bits': (8, 4, 2)[code], 'shift': cfg['fb_shift'],

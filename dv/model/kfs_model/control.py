@@ -12,10 +12,12 @@ SK_FILTERBANK_LATENCY = 14
 # so filterbank_ctrl_config_count shows it from the next cycle, and the commit
 # completes in that cycle.
 FILTERBANK_LOAD_DELAY = 1
-# The specification bounds the drain of a stopped run from below only, by the
-# last frame passing the filterbank input. The model takes the chain as idle
-# at the latest this many frames after the run's last pin beat.
-DRAIN_FRAMES = 8
+# first idle cycle after the last pin beat of a run of warm-up spectra only
+WARM_UP_DRAIN = 9
+# drain past the filterbank input: a record completes, a record stays open, filterbank off
+FILTERBANK_TAIL_RECORD = 15
+FILTERBANK_TAIL_OPEN = 9
+FILTERBANK_TAIL_OFF = 6
 
 STATUS_RUN_ACTIVE = 1 << 0
 STATUS_START_PENDING = 1 << 1
@@ -61,7 +63,6 @@ class Commit:
         self.count = None    # config count of spectrum A
         self.cancel = None   # access cycle of the STOP that cancels it
         self.reset = None    # cycle of a reset that ends it
-        self.idle = None     # first idle cycle after its run, where a held START shows it
 
     def done_window(self, sizes):
         """First and last cycle in which the commit can complete, None while untaken."""
@@ -75,11 +76,9 @@ class Commit:
         if end is None or start + first * frame < end:
             arrive = start + first * frame + sk_latency(sizes) + SK_FILTERBANK_LATENCY
             return arrive + FILTERBANK_LOAD_DELAY, arrive + FILTERBANK_LOAD_DELAY
-        # the run ended before spectrum A left the PFB, so the chain going idle
-        # completes it, in the first idle cycle when a held START observed that cycle
-        if self.idle is not None:
-            return self.idle, self.idle
-        return end + INGRESS_TAIL + 1, end + DRAIN_FRAMES * frame
+        # the run ended before spectrum A left the PFB, so the chain going idle completes it
+        idle = self.run['idle']
+        return idle, idle
 
     def pending_in(self, cycle, sizes):
         """COMMIT_PENDING in a cycle: True, False, or Unsure raised."""
@@ -151,64 +150,59 @@ def setup_length(entries):
     return schedule(entries)[-1][0] + 1 if entries else 0
 
 
-def pps_start_edge(checker, access, previous_end, sizes):
-    """Edge that starts a run for a START_PPS access: the first accepted edge from
-    access+1 on that finds the chain idle in its cycle and the one before.
-    previous_end is the pin beat after the last spectrum of the previous run."""
+def filterbank_tail(run):
+    """Drain of a stopped run past the filterbank input, set by the filterbank
+    settings with which its last spectrum was made."""
+    from .backend import time_sum
+    last = run['spectra'] - 1
+    first, _, cfg = [config for config in run['configs'] if config[0] <= last][-1]
+    if not cfg['fb_enable']:
+        return FILTERBANK_TAIL_OFF
+    # time sums begin at the first spectrum that reaches the filterbank with this count
+    restart = max(first, PFB_WARM_UP)
+    if (last - restart + 1) % time_sum(cfg) == 0:
+        return FILTERBANK_TAIL_RECORD
+    return FILTERBANK_TAIL_OPEN
+
+
+def first_idle(end, spectra, sizes, tail):
+    """First idle cycle after a stopped run of some spectra whose last pin beat is
+    end-1. A run of warm-up spectra only sends nothing past the PFB, and a longer
+    one drains to the filterbank input and then for the filterbank tail."""
     from .chain import sk_latency
+    if spectra <= PFB_WARM_UP:
+        return end - 1 + WARM_UP_DRAIN
+    return end - 1 + sk_latency(sizes) + SK_FILTERBANK_LATENCY + tail
+
+
+def pps_start_edge(checker, access, idle):
+    """Edge that starts a run for a START_PPS access: the first accepted edge from
+    access+1 on that finds the chain idle in its cycle and the one before. idle is
+    the first idle cycle after the previous run, or None."""
     edge = checker.first_accepted(access + 1)
-    while edge is not None and previous_end is not None \
-            and edge - 1 < previous_end + 8 * sizes.frame_cycles:
-        # the last frame has not reached the SK unit yet, so the chain is busy
-        if edge - 1 >= previous_end + sk_latency(sizes):
-            raise ValueError('accepted PPS edge in cycle %d may find the chain busy' % edge)
+    while edge is not None and idle is not None and edge - 1 < idle:
         edge = checker.first_accepted(edge + 1)
     return edge
 
 
-def drain_window(access, end, sizes, spectra):
-    """First and last cycle in which the chain can first be idle for a START with
-    access cycle access after a run of some spectra whose last pin beat is end-1,
-    or None when the chain is idle for certain. The last beat of that run is at
-    the filterbank input in cycle end-1 + sk_latency + 14, so the chain is busy up
-    to there. A run of warm-up spectra only sends nothing past the PFB, and its
-    last frame leaves the ingress in cycle end+7."""
-    from .chain import sk_latency
-    if end is None or access > end + DRAIN_FRAMES * sizes.frame_cycles:
-        return None
-    if spectra > PFB_WARM_UP:
-        low = end + sk_latency(sizes) + SK_FILTERBANK_LATENCY
-    else:
-        low = end + INGRESS_TAIL + 1
-    high = max(access, end + DRAIN_FRAMES * sizes.frame_cycles)
-    return max(access, low), high
+def start_after(access, idle):
+    """Pin beat of sample 0 for a START with access cycle access, and whether it is
+    held: the start pulse comes in the cycle after the first idle cycle at or after
+    the access."""
+    if idle is None or access >= idle:
+        return access + regs.START_LATENCY, False
+    return idle + regs.START_LATENCY, True
 
 
-def drain_start(access, end, sizes, observed, index, spectra):
-    """Pin beat of sample 0 for a START with access cycle access: the cycle after the
-    first idle cycle. While the chain drains that cycle is taken from the
-    observation of the run's first record, and checked against the window."""
-    window = drain_window(access, end, sizes, spectra)
-    if window is None:
-        return access + regs.START_LATENCY, None
-    beat = observed.get(index)
-    if beat is None:
-        return window[0] + 1, 'provisional'
-    if not window[0] <= beat - 1 <= window[1]:
-        raise ValueError('run %d: START in cycle %d after a run ending at pin beat %d, first '
-                         'idle cycle %d observed, the specification allows %d to %d' % (
-                             index, access, end, beat - 1, window[0], window[1]))
-    return beat, 'observed'
-
-
-def start_beats(scheduled, checker, sizes, observed=None):
-    """Pin beat of sample 0 of every run, from the START and START_PPS writes."""
+def start_beats(scheduled, checker, sizes, idles):
+    """Pin beat of sample 0 of every run, from the START and START_PPS writes. idles
+    gives the first idle cycle after a stopped run by run index, and a run not in it
+    is taken to drain with the longest filterbank tail."""
     frame = sizes.frame_cycles
     beats = []
     waiting = None
-    held = None   # the waiting start is a START held while the chain drains
-    end = None
-    spectra = 0   # of the run that ended at end
+    held = None   # the waiting start is a START held until this idle cycle
+    idle = None   # first idle cycle after the last stopped run
     for access, entry in scheduled:
         if entry[1] != 'W' or 'E' in entry[4:]:
             continue
@@ -216,16 +210,16 @@ def start_beats(scheduled, checker, sizes, observed=None):
             waiting = held = None
         for kind, *_ in regs.decode(entry[2], entry[3]):
             if kind == 'start':
-                beat, how = drain_start(access, end, sizes, observed or {}, len(beats), spectra)
+                beat, is_held = start_after(access, idle)
                 beats.append(beat)
-                if how is not None:
-                    waiting, held = beat, end
-                end = None
+                if is_held:
+                    waiting, held = beat, idle
+                idle = None
             elif kind == 'start_pps':
-                waiting = pps_start_edge(checker, access, end, sizes)
+                waiting = pps_start_edge(checker, access, idle)
                 if waiting is not None:
                     beats.append(waiting)
-                    end = None
+                    idle = None
             elif kind == 'stop':
                 if held is not None and waiting - 1 <= access <= waiting:
                     raise ValueError('STOP in cycle %d meets the start of run %d, held until '
@@ -236,11 +230,13 @@ def start_beats(scheduled, checker, sizes, observed=None):
                     waiting = None
                     if held is not None:
                         # the stopped run still drains
-                        end, held = held, None
-                elif beats and end is None:
+                        idle, held = held, None
+                elif beats and idle is None:
                     last = (access + regs.STOP_LATENCY - beats[-1]) // frame
                     end = beats[-1] + (last + 1) * frame
-                    spectra = last + 1
+                    idle = idles.get(len(beats) - 1)
+                    if idle is None:
+                        idle = first_idle(end, last + 1, sizes, FILTERBANK_TAIL_RECORD)
     return beats
 
 
@@ -257,7 +253,7 @@ def build_checker(scheduled, pins, resets, end):
     return pps.PpsChecker(pins, settings, resets, end)
 
 
-def resolve(case, entries, sizes, pins, resets, end):
+def resolve(case, entries, sizes, pins, resets, end, idles):
     """Places at_spectrum entries from the start beats of the runs."""
     frame = sizes.frame_cycles
     extra = []
@@ -265,7 +261,7 @@ def resolve(case, entries, sizes, pins, resets, end):
         merged = sorted(entries + extra, key=lambda e: e[0])
         scheduled = schedule(merged)
         starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end), sizes,
-                             case.get('observed_starts'))
+                             idles)
         new = []
         for item in case['timeline']:
             if item[0] != 'at_spectrum':
@@ -316,6 +312,21 @@ def resolve_faults(case, starts, resets, sizes):
 
 
 def plan(case, sizes):
+    """Register timeline and runs of a case. Commands are placed from the start beats
+    of the runs, and those depend on the drain of the runs before, which needs their
+    settings, so the plan is repeated until the drains it assumed are the ones it
+    finds."""
+    idles = {}
+    for _ in range(4):
+        result = _plan(case, sizes, idles)
+        found = {run['index']: run['idle'] for run in result.runs if 'idle' in run}
+        if found == idles:
+            return result
+        idles = found
+    raise ValueError('run starts do not settle: %s' % idles)
+
+
+def _plan(case, sizes, idles):
     frame = sizes.frame_cycles
     setup = setup_entries(case, sizes)
     offset = max(setup_length(setup) + 256, case.get('setup_cycles', 0))
@@ -330,13 +341,12 @@ def plan(case, sizes):
     # the checker runs past the end, so decisions just after it are seen too
     horizon = cycles + 4 * pps_period(sizes)
     entries = resolve(case, sorted(setup + body, key=lambda e: e[0]), sizes, pins, resets,
-                      horizon)
+                      horizon, idles)
     scheduled = schedule(entries)
     checker = build_checker(scheduled, pins, resets, horizon)
 
     result = Plan()
-    result.faults = resolve_faults(case, start_beats(scheduled, checker, sizes,
-                                                     case.get('observed_starts')),
+    result.faults = resolve_faults(case, start_beats(scheduled, checker, sizes, idles),
                                    resets, sizes)
     halts = [(fault['request'], fault['latest']) for fault in result.faults if fault['halts']]
     # an error response's cycle is only estimated, so AXI_ERROR is then left unread
@@ -351,7 +361,6 @@ def plan(case, sizes):
     result.irq_clears = []
     result.stats_clears = []
     result.held = []   # STARTs held while the chain drains
-    observed = case.get('observed_starts') or {}
     shadow = dict(regs.RESET_CFG)
     live = dict(regs.RESET_LIVE)
     tables = {'pfb': {}, 'fb': {}}
@@ -371,12 +380,12 @@ def plan(case, sizes):
             return None
         return commit
 
-    def begin_run(access, beat, how=None):
+    def begin_run(access, beat):
         state['config_count'] = (state['config_count'] + 1) & 0xFFFF
         configs = [(0, state['config_count'], dict(shadow))]
         run = {
             'index': len(result.runs), 'start': beat, 'configs': configs,
-            'start_access': access, 'start_how': how,
+            'start_access': access,
             'coefficients': _coefficients(tables['pfb'], sizes),
             'fb_table': dict(tables['fb']),
             'overrange_level': live['overrange_level'],
@@ -507,20 +516,21 @@ def plan(case, sizes):
                 if access <= cancel:
                     value |= STATUS_START_PENDING
                 continue
-            if held['how'] == 'provisional':
-                if access <= held['high'] + 2:
-                    mask &= ~(STATUS_START_PENDING | STATUS_RUN_ACTIVE)
-                continue
             idle = beat - 1
             if access < idle:
                 value |= STATUS_START_PENDING
             elif access <= beat:
                 # the spec does not say whether START_PENDING still shows in i and i+1
                 mask &= ~STATUS_START_PENDING
-            # idle is the first idle cycle at or after a, and nothing enters the
-            # chain before the start pulse, so it stays busy up to i once i > a
-            settled = end + INGRESS_TAIL + 9
-            if settled <= access < idle and idle > a:
+
+            # The ingress runs until the old run's last frame has left it, and the
+            # chain is busy from then to i, because nothing enters before the start.
+            # The cycle in which INGRESS_RUNNING falls is left open.
+            last_beat = end - 1
+            if access < idle and access <= last_beat + INGRESS_TAIL:
+                mask |= STATUS_INGRESS_RUNNING
+                value |= STATUS_INGRESS_RUNNING
+            elif access < idle and access >= last_beat + WARM_UP_DRAIN:
                 mask |= STATUS_INGRESS_RUNNING | STATUS_CHAIN_BUSY
                 value |= STATUS_CHAIN_BUSY
             elif access == idle:
@@ -620,7 +630,7 @@ def plan(case, sizes):
                          % (access, waiting['beat']))
         if waiting is not None and access >= waiting['beat'] and not stop_first:
             state['waiting'] = None
-            begin_run(waiting['access'], waiting['beat'], waiting.get('how'))
+            begin_run(waiting['access'], waiting['beat'])
         while reset_queue and reset_queue[0][0] < access:
             cycle, _ = reset_queue.pop(0)
             running = state['running']
@@ -649,13 +659,7 @@ def plan(case, sizes):
             result.align_changes.append((cycle, 0))
             result.events.append(('reset', cycle))
         if entry[1] == 'R' and isinstance(entry[3], tuple):
-            try:
-                value, mask = model_read(access, entry[3][1])
-            except Unsure:
-                # a first pass that only observes a held start checks nothing here
-                if not any(held['how'] == 'provisional' for held in result.held):
-                    raise
-                value, mask = 0, 0
+            value, mask = model_read(access, entry[3][1])
             entry = (entry[0], 'R', entry[2], value, mask & entry[4]) + tuple(entry[5:])
         if entry[1] != 'W':
             timeline.append(entry)
@@ -676,7 +680,7 @@ def plan(case, sizes):
             continue
         running = state['running']
         if running is not None and running.get('end_beat') is not None \
-                and access > running['end_beat'] + 8 * frame:
+                and access > running['idle']:
             state['running'] = running = None
         if regs.name_of(entry[2]) == 'IRQ_STATUS':
             result.irq_clears.append((access, entry[3]))
@@ -716,32 +720,24 @@ def plan(case, sizes):
                         or state['waiting'] is not None:
                     result.events.append(('start refused', access))
                     continue
-                end = running['end_beat'] if running is not None else None
-                spectra = running['spectra'] if running is not None else 0
-                beat, how = drain_start(access, end, sizes, observed, len(all_runs()), spectra)
-                if how is None:
+                idle = running['idle'] if running is not None else None
+                beat, is_held = start_after(access, idle)
+                if not is_held:
                     begin_run(access, beat)
                     continue
                 # held until the chain is idle
-                window = drain_window(access, end, sizes, spectra)
-                held = {'access': access, 'beat': beat, 'end': end, 'how': how,
-                        'high': window[1]}
+                held = {'access': access, 'beat': beat, 'end': running['end_beat']}
                 result.held.append(held)
-                state['waiting'] = {'access': access, 'beat': beat, 'held': held, 'how': how}
-                if how == 'observed' and beat - 1 > access:
-                    # busy at the access, so beat-1 is the first idle cycle after the run
-                    for commit in result.commits:
-                        if commit.run is running and commit.take is not None:
-                            commit.idle = beat - 1
-                result.events.append(('start held', access, beat, how))
+                state['waiting'] = {'access': access, 'beat': beat, 'held': held}
+                result.events.append(('start held', access, beat))
             elif kind == 'start_pps':
                 # stopped means no run active, so a run may still drain
                 if (running is not None and running.get('end_beat') is None) \
                         or state['waiting'] is not None or not checker.period_in(access):
                     result.events.append(('start on PPS refused', access))
                     continue
-                previous = running['end_beat'] if running is not None else None
-                beat = pps_start_edge(checker, access, previous, sizes)
+                idle = running['idle'] if running is not None else None
+                beat = pps_start_edge(checker, access, idle)
                 if beat is None or beat >= cycles:
                     result.events.append(('start on PPS never taken', access))
                     continue
@@ -778,6 +774,8 @@ def plan(case, sizes):
                 running['end_beat'] = running['start'] + (last + 1) * frame
                 running['stop_access'] = access
                 close(running, last)
+                running['idle'] = first_idle(running['end_beat'], running['spectra'], sizes,
+                                             filterbank_tail(running))
                 result.events.append(('stop', access, last))
             elif kind == 'arm':
                 cfg = dict(shadow)
@@ -826,7 +824,7 @@ def plan(case, sizes):
                     result.events.append(('arm', access, a, 'late'))
     waiting = state['waiting']
     if waiting is not None:
-        begin_run(waiting['access'], waiting['beat'], waiting.get('how'))
+        begin_run(waiting['access'], waiting['beat'])
     running = state['running']
     if running is not None and running.get('end_beat') is None:
         last = (cycles - running['start']) // frame - 1

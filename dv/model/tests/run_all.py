@@ -457,6 +457,58 @@ def control_start_stop_and_late_arm():
 
 
 @test
+def control_drain_after_stop():
+    from kfs_model import control, regs, scenario
+    from kfs_model.common import Sizes
+    # D with d = 15 and B, as tabulated in the interface note (Run control, Stop)
+    table = {10: (339, 467), 11: (596, 852), 12: (1112, 1624), 17: (32867, 49251)}
+    for log2, (drain, bound) in table.items():
+        sizes = Sizes(log2)
+        frame = sizes.frame_cycles
+
+        def stopped(spectra, offset, held=None, **fields):
+            p = scenario.Scenario()
+            p.size(log2)
+            p.coefficients = None
+            p.disable_rings()
+            p.configure(0, **fields)
+            p.start(100)
+            p.at_spectrum(spectra - 1, offset, 'stop')
+            if held is not None:
+                p.at_spectrum(spectra - 1, offset + held, 'W', 'CONTROL', 0x1)
+            p.run(100 + (spectra + 12) * frame)
+            plan = control.plan(p.build(), sizes)
+            run = plan.runs[0]
+            check(run['spectra'] == spectra, '%d: run of %d spectra' % (log2, run['spectra']))
+            return plan, run, run['end_beat'] - 1
+
+        # pin beat a+1 is the first beat of the last spectrum, which ends a record
+        plan, run, last = stopped(10, -2, fb_enable=1, fb_time_sum=1)
+        check(run['idle'] - last == drain, '%d: D %d' % (log2, run['idle'] - last))
+        check(run['idle'] - run['stop_access'] == bound,
+              '%d: B %d' % (log2, run['idle'] - run['stop_access']))
+        plan, run, last = stopped(10, frame // 2, fb_enable=0)
+        check(run['idle'] - last == drain - 9, '%d: filterbank off' % log2)
+        # spectra 3 to 9 leave a record of two open
+        plan, run, last = stopped(10, 5, fb_enable=1, fb_time_sum=2)
+        check(run['idle'] - last == drain - 6, '%d: open record' % log2)
+        plan, run, last = stopped(11, 5, fb_enable=1, fb_time_sum=2)
+        check(run['idle'] - last == drain, '%d: record of two complete' % log2)
+        plan, run, last = stopped(4, 5, fb_enable=1, fb_time_sum=1)
+        check(run['idle'] - last == drain, '%d: four spectra drain like more' % log2)
+        plan, run, last = stopped(3, 5, fb_enable=1, fb_time_sum=1)
+        check(run['idle'] - last == 9, '%d: warm-up spectra only' % log2)
+
+        # a START before the idle cycle is held to the cycle after it, and one in it is not
+        plan, run, last = stopped(10, -2, held=bound - 1, fb_enable=1, fb_time_sum=1)
+        check(plan.runs[1]['start'] == run['idle'] + 1 and len(plan.held) == 1,
+              '%d: held START' % log2)
+        plan, run, last = stopped(10, -2, held=bound, fb_enable=1, fb_time_sum=1)
+        check(plan.runs[1]['start'] == run['stop_access'] + bound + regs.START_LATENCY
+              and not plan.held, '%d: START at the bound starts at once' % log2)
+
+
+@test
 def control_start_on_pps():
     from kfs_model import chain, control, regs, scenario
     from kfs_model.common import Sizes

@@ -18,10 +18,8 @@ def scenario(p):
     p.at_spectrum(151, 44, 'R', 'STATUS')
     p.at_spectrum(151, 48, 'R', 'STATUS', 0, 0x7)
 
-    # Held again while the chain still drains. The model takes this start from
-    # the PPS count and sample offset in the headers of the new run's first
-    # records, because the specification times it from internal signals only,
-    # checks it against the drain window and expects the rest exactly.
+    # Held again while the chain still drains. The cancel does not shorten the
+    # drain, so the start still comes in the cycle after p + D.
     p.at_spectrum(151, 120, 'W', 'CONTROL', 0x1)
     for offset in range(140, 300, 20):
         p.at_spectrum(151, offset, 'R', 'STATUS')

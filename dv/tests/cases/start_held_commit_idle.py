@@ -9,12 +9,10 @@ def scenario(p):
 
     # A commit armed for spectrum 0 is taken at the start of a run that stops
     # in its PFB warm-up. Spectrum 3 never reaches the filterbank, so the commit
-    # completes in the first cycle in which the chain is idle, and a START
-    # written before that cycle is held and starts in the cycle after it. The
-    # model takes that start from the PPS count and sample offset in the headers
-    # of the new run's first records, because the specification times it from
-    # internal signals only, and then expects COMMIT_DONE on the irq pin, in
-    # IRQ_STATUS and in STATUS from the start pulse cycle on.
+    # completes in the first cycle in which the chain is idle, nine cycles after
+    # the last pin beat of this two-spectrum run. A START written before that
+    # cycle is held and starts in the cycle after it, and COMMIT_DONE shows on
+    # the irq pin, in IRQ_STATUS and in STATUS from the start pulse cycle on.
     p.arm(20, 0, stokes_shift=18, fb_time_sum=2)
     p.read(40, 'STATUS')
     p.start(100)

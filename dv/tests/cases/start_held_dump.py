@@ -10,11 +10,8 @@ def scenario(p):
     frame = p.frame_cycles
 
     # Record 1 dumps from spectrum 147 to 207, so the stop at 170 ends it open
-    # and it is dropped. The START four cycles later is held, and the model
-    # takes its start from the PPS count and sample offset in the headers of
-    # the new run's first records, because the specification times it from
-    # internal signals only. It checks the start against the drain window and
-    # expects everything else exactly, so the new run must hold no stale data.
+    # and it is dropped. The START four cycles later is held until the cycle
+    # after p + D, and the new run must hold no stale data.
     p.at_spectrum(170, 60, 'stop')
     p.at_spectrum(170, 64, 'W', 'CONTROL', 0x1)
     p.at_spectrum(170, 100, 'R', 'STATUS')

@@ -9,13 +9,8 @@ def scenario(p):
 
     # The run ends after spectrum 200, between two ring 0 dumps, and the START
     # ten cycles after the STOP is held while the chain drains. Its start pulse
-    # comes in the cycle after the first cycle in which chain_busy and
-    # ingress_ctrl_running are both low, and no pin shows that cycle exactly,
-    # so the model takes the start from the PPS count and sample offset in the
-    # headers of the new run's first records (PPS runs through the case). It
-    # checks that the first idle cycle comes after the old run's last beat has
-    # passed the filterbank input and within its own drain limit, and then
-    # checks every record, STATUS read and PSLVERR exactly.
+    # comes in the cycle after p + D, and every record, STATUS read and PSLVERR
+    # is checked exactly.
     p.at_spectrum(200, 30, 'stop')
     p.at_spectrum(200, 40, 'W', 'CONTROL', 0x1)
     p.at_spectrum(200, 60, 'R', 'STATUS')
@@ -26,9 +21,8 @@ def scenario(p):
     p.at_spectrum(201, 40, 'W', 'CONTROL', 0x101, error=True)
     p.at_spectrum(201, 60, 'R', 'STATUS')
 
-    # STATUS through the drain, every second cycle from before the earliest
-    # idle cycle, so CHAIN_BUSY must read 1 up to the cycle before the idle
-    # cycle and RUN_ACTIVE must rise with the observed start
+    # STATUS through the drain, every second cycle, so CHAIN_BUSY must read 1 up
+    # to the cycle before the idle cycle and RUN_ACTIVE must rise with the start
     for offset in range(100, 300, 20):
         p.at_spectrum(201, offset, 'R', 'STATUS')
     for offset in range(300, 9 * frame, 2):

@@ -8,11 +8,9 @@ def scenario(p):
     frame = p.frame_cycles
 
     # AWREADY and WREADY stay low across the whole drain, so the old run's last
-    # records wait in the DMA while the START is held. The model takes the start
-    # from the PPS count and sample offset in the headers of the new run's first
-    # records, because the specification times it from internal signals only,
-    # and checks it against the drain window. Records near the stall may be
-    # dropped, and every other record must match.
+    # records wait in the DMA while the START is held. The drain ends at the
+    # filterbank, so the start still comes in the cycle after p + D. Records
+    # near the stall may be dropped, and every other record must match.
     p.at_spectrum(200, 30, 'stop')
     p.at_spectrum(200, 40, 'W', 'CONTROL', 0x1)
     p.axi_stall(199, 0, 10 * frame)

@@ -184,11 +184,5 @@ of the design.
   AXI4 master with one ID can see this.
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
-- The reference model and the top-level cases with a START held while the
-  chain drains do not yet follow the drain that the interface note now gives
-  (Run control, Stop). They take the start cycle from the record headers of
-  the new run and check it against a window whose upper end, eight frames
-  after the old run's last pin beat, is the model's reading. The checker
-  `rtl/top/kfs_top_checker.sv` asserts the drain in every top-level run.
 - The folded constant twiddle tables for small rotator stages are not built,
   so every rotator stage has a full generator.
