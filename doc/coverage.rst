@@ -54,6 +54,63 @@ The script fails when:
 ``COVERAGE_REPORT_ONLY=1`` repeats the report on the last run, and ``TESTS``
 limits the run to named tests of the suite, as it does for ``make test``.
 
+Run time in CI
+--------------
+
+``make ci`` starts lint, elab, coverage, mutants and the formal jobs together
+and prints their logs in that order once the last has ended. The mutants run
+at ``nice -n 5``, so on a busy core the other targets come first.
+The top-level suite comes first in ``dv/tests/suite.txt``, so it starts at
+once, and four tests of the suite run at a time (``TEST_JOBS``). The
+top-level testbench is built with Verilator ``-j`` at half the cores
+(``KFS_TB_BUILD_JOBS``), and its scenarios also run on half the cores
+(``KFS_TB_JOBS``). Unit test builds and the four mutant workers keep ``-j 2``.
+
+We measured every step once with ``/usr/bin/time -v`` at ``nice -n 10`` on
+the development machine, while layout runs held its load average at 13 to 17
+on eight cores and 12 to 19 GB of its memory. Wall times are therefore longer
+than CI will see, and CPU times are the better guide. Peak memory is that of
+the largest single process. The unit test run was paused for 11 minutes
+42 seconds during the ``-j 4`` build, and its wall time leaves the pause out.
+
+==============================================  ===========  ========  ===========
+Step                                            Wall time    CPU time  Peak memory
+==============================================  ===========  ========  ===========
+top-level testbench build, coverage, ``-j 2``   23 min 25 s  1,099 s   0.95 GB
+top-level testbench build, coverage, ``-j 4``   10 min 5 s   809 s     0.87 GB
+69 top-level runs at 2^10, two at a time        8 min 42 s   748 s     0.50 GB
+one top-level run, median                       11 s         9 s       0.09 GB
+``sk_long``, the longest top-level run          53 s         45 s      0.50 GB
+12 unit tests with coverage, one at a time      29 min 35 s  2,055 s   0.73 GB
+``ram_unit`` (its macro build is one compile)   11 min 5 s   563 s     0.73 GB
+four mutants (ids 1, 5, 21, 28), one at a time  8 min 2 s    623 s     0.61 GB
+``make lint``                                   23 s         14 s      0.14 GB
+``make elab``                                   44 s         30 s      0.64 GB
+formal jobs one after another                   42 min 22 s  2,835 s   1.9 GB
+==============================================  ===========  ========  ===========
+
+The whole of ``make ci`` needs about 10,100 s of CPU time: 2,835 for formal,
+1,560 for the top-level suite, 2,055 for the unit tests, about 3,600 for the
+30 mutants (estimated from the four above and the unit tests) and 45 for lint
+and elab. On eight cores that is 21 minutes if no core is ever idle. The
+longest single chain is the formal task ``reach1``, one solver process for
+about 18 minutes, which the top-level suite (about 8 minutes of build and
+runs at four jobs) and ``ram_unit`` (about 9 minutes) stay well inside. We
+therefore expect ``make ci`` to take about 25 minutes on the idle machine.
+In the last CI run, with the targets one after another and only the formal
+jobs beside them, it took 3,234 s.
+Side by side, the targets need at most about 14 GB (formal 6 GB, the
+top-level build 3.5 GB, three unit tests and four mutants about 4.5 GB).
+
+Half an hour is still exceeded in these cases:
+
+- on the development machine beside layout runs, where every step above ran
+  about twice as long and the memory would not fit;
+- on a machine with six cores or fewer, where the CPU time alone fills
+  nearly 30 minutes;
+- if ``reach1`` slows down under contention to near its 30-minute job limit,
+  which then fails the formal target.
+
 Exclusions
 ----------
 

@@ -47,16 +47,33 @@ reach ``reach1``      smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 
                       (bitwuzla)                                                   reached
 ====================  ==========  ======================  ==========  ===========  ==================
 
-The whole run (``formal/run.sh``, which ``make formal`` calls) took 40
-minutes 46 seconds inside ``make ci`` on the shared machine, beside the
-coverage suite and the mutants: 2 minutes 39 seconds for the control job,
-12 minutes 7 seconds for the DMA job, 17 minutes 40 seconds for the reach job
-and 8 minutes 18 seconds for the record job. The jobs run one after another,
-each with its own 30-minute limit, and the tasks of one job side by side
-(``sby -j 2``). Each time in the table is the elapsed time sby reports for
-the task, so it includes building the model and sharing the cores. The
+``formal/run.sh`` starts the four jobs together, each with its own 30-minute
+limit, and sby runs at most two processes of one job at a time (``sby -j 2``,
+``FORMAL_JOBS``), so the whole run uses at most eight. The times in the table
+come from an earlier run of ``make ci``, in which the jobs ran one after
+another and took 40 minutes 46 seconds. Each is the elapsed time sby reports
+for the task, so it includes building the model and waiting for a slot. The
 ``reach`` tasks take the longest, because the search unrolls the whole
 one-ring model 37 times, so they are a job of their own.
+
+We ran the jobs one after another once more with ``nice -n 10`` on the
+development machine, while layout runs kept its load average at 13 to 17 on
+eight cores, so these times are longer than CI will see.
+
+======  ===========  ===================================================
+Job     Wall time    Peak memory
+======  ===========  ===================================================
+ctrl    4 min 1 s    0.24 GB per task
+dma     10 min 37 s  1.4 GB in the Yosys step of ``system``, 0.2 GB per
+                     other task
+reach   18 min 44 s  1.9 GB per task
+record  8 min 59 s   0.3 GB per task
+======  ===========  ===================================================
+
+The run took 42 minutes 22 seconds and 47 minutes of CPU time, so a job
+keeps little more than one core busy on average. Side by side, the four jobs
+need at most about 6 GB, and the run ends with ``reach1``, one solver
+process for 18 to 19 minutes on that machine.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with

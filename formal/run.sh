@@ -6,15 +6,30 @@ BUILD="$ROOT/build/formal"
 export TMPDIR=/tmp
 mkdir -p "$BUILD"
 
+# Every job starts at once with its own 30-minute limit, and FORMAL_JOBS caps
+# the solver processes of each job.
+jobs=${FORMAL_JOBS:-2}
+
+# LAUNCH
+for job in "$ROOT"/formal/*/*.sby; do
+  name=$(basename "$job" .sby)
+  rm -rf "$BUILD/$name" "$BUILD/$name"_* "$BUILD/$name.rc"
+
+  # sby reads [files] relative to the directory it is started in
+  (
+    cd "$(dirname "$job")" || exit 1
+    timeout 1800 sby -f -j "$jobs" --prefix "$BUILD/$name" "$(basename "$job")" \
+      > "$BUILD/$name.log" 2>&1
+    echo $? > "$BUILD/$name.rc"
+  ) &
+done
+wait
+
+# VERDICTS
 status=0
 for job in "$ROOT"/formal/*/*.sby; do
   name=$(basename "$job" .sby)
-  rm -rf "$BUILD/$name" "$BUILD/$name"_*
-
-  # sby reads [files] relative to the directory it is started in
-  (cd "$(dirname "$job")" && timeout 1800 sby -f -j 2 --prefix "$BUILD/$name" "$(basename "$job")") \
-    > "$BUILD/$name.log" 2>&1
-  rc=$?
+  rc=$(cat "$BUILD/$name.rc" 2>/dev/null || echo missing)
 
   # A task passes when sby reports rc=0, which is PASS unless the job sets
   # "expect". A task killed by the timeout has no DONE line.
@@ -35,7 +50,7 @@ for job in "$ROOT"/formal/*/*.sby; do
     esac
   done
 
-  if [ "$rc" -ne 0 ]; then
+  if [ "$rc" != 0 ]; then
     echo "FAIL $name: sby exit $rc, see $BUILD/$name.log"
     status=1
   fi

@@ -1,28 +1,36 @@
 #!/usr/bin/env bash
-# Every CI check, with the formal jobs running beside the others.
+# Every CI check. The targets run side by side, each into its own log, and the
+# logs are printed in a fixed order once the last one has ended.
 set -uo pipefail
 cd "$(dirname "$0")/.."
-mkdir -p build
+mkdir -p build/ci
+rm -f build/ci/*.status
 
-formal/run.sh >build/formal.log 2>&1 &
-formal_pid=$!
+# make coverage runs the test suite, so the suite runs once. The mutants have
+# the most slack, so they run at a lower priority.
+targets=(lint elab coverage mutants formal)
+for target in "${targets[@]}"; do
+  priority=0
+  [[ ${target} == mutants ]] && priority=5
+  (
+    start=$(date +%s)
+    nice -n "${priority}" make --no-print-directory "${target}" >"build/ci/${target}.log" 2>&1
+    echo "$? $(($(date +%s) - start))" >"build/ci/${target}.status"
+  ) &
+done
+wait
 
 status=0
-# make coverage runs the test suite, so the suite runs once
-for target in lint elab coverage mutants; do
+for target in "${targets[@]}"; do
   echo "== make ${target}"
-  start=$(date +%s)
-  if ! make --no-print-directory "${target}"; then
+  cat "build/ci/${target}.log"
+  rc=missing
+  seconds=unknown
+  read -r rc seconds <"build/ci/${target}.status"
+  if [[ ${rc} != 0 ]]; then
     echo "== make ${target}: FAIL"
     status=1
   fi
-  echo "== make ${target}: $(($(date +%s) - start)) s"
+  echo "== make ${target}: ${seconds} s"
 done
-
-echo "== make formal"
-if ! wait "${formal_pid}"; then
-  echo "== make formal: FAIL"
-  status=1
-fi
-cat build/formal.log
 exit "${status}"

@@ -74,7 +74,7 @@ fi
 printf '%s\n' "${design[@]}" "${bench[@]}" > "$out/files.txt"
 echo "build $mode LOG2_POINTS=$log2: ${#design[@]} design files, checkers: ${defines[*]:-none}"
 
-verilator --binary --timing --assert -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
+verilator --binary --timing --assert -j "${KFS_TB_BUILD_JOBS:-2}" ${COVERAGE_DIR:+--coverage-line --coverage-user} \
   --x-initial unique --x-assign unique \
   --timescale 1ps/1ps \
   -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \

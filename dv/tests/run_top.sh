@@ -4,7 +4,10 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 export KFS_TB_LOG2=10
-jobs=${KFS_TB_JOBS:-2}
+
+# Half the cores, because make ci runs the unit tests and formal jobs beside it
+jobs=${KFS_TB_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+export KFS_TB_BUILD_JOBS=${KFS_TB_BUILD_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 
 # Scenarios the suite must run; a missing one fails
 cases=(
