@@ -57,9 +57,10 @@ limits the run to named tests of the suite, as it does for ``make test``.
 Run time in CI
 --------------
 
-``make ci`` starts lint, elab, coverage, mutants and the formal jobs together
-and prints their logs in that order once the last has ended. The mutants run
-at ``nice -n 5``, so on a busy core the other targets come first.
+``make ci`` starts the formal jobs, which run side by side, and runs lint,
+elab, coverage and the mutants one after another beside them. The mutants
+wait for the coverage run, because a mutant test that overruns its time
+limit on a loaded machine counts as a survivor.
 The top-level suite comes first in ``dv/tests/suite.txt``, so it starts at
 once, and four tests of the suite run at a time (``TEST_JOBS``). The
 top-level testbench is built with Verilator ``-j`` at half the cores
@@ -92,15 +93,11 @@ formal jobs one after another                   42 min 22 s  2,835 s   1.9 GB
 The whole of ``make ci`` needs about 10,100 s of CPU time: 2,835 for formal,
 1,560 for the top-level suite, 2,055 for the unit tests, about 3,600 for the
 30 mutants (estimated from the four above and the unit tests) and 45 for lint
-and elab. On eight cores that is 21 minutes if no core is ever idle. The
-longest single chain is the formal task ``reach1``, one solver process for
-about 18 minutes, which the top-level suite (about 8 minutes of build and
-runs at four jobs) and ``ram_unit`` (about 9 minutes) stay well inside. We
-therefore expect ``make ci`` to take about 25 minutes on the idle machine.
-In the last CI run, with the targets one after another and only the formal
-jobs beside them, it took 3,234 s.
-Side by side, the targets need at most about 14 GB (formal 6 GB, the
-top-level build 3.5 GB, three unit tests and four mutants about 4.5 GB).
+and elab. The longest single chain in the formal jobs is the task ``reach1``,
+one solver process for about 18 minutes. The other targets run in sequence,
+coverage with four tests at a time and the mutants with four workers.
+In the last CI run, with the formal jobs one after another, ``make ci`` took
+3,234 s.
 
 Half an hour is still exceeded in these cases:
 

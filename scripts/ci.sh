@@ -1,36 +1,32 @@
 #!/usr/bin/env bash
-# Every CI check. The targets run side by side, each into its own log, and the
-# logs are printed in a fixed order once the last one has ended.
+# Every CI check, with the formal jobs running beside the others.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 mkdir -p build/ci
-rm -f build/ci/*.status
 
-# make coverage runs the test suite, so the suite runs once. The mutants have
-# the most slack, so they run at a lower priority.
-targets=(lint elab coverage mutants formal)
-for target in "${targets[@]}"; do
-  priority=0
-  [[ ${target} == mutants ]] && priority=5
-  (
-    start=$(date +%s)
-    nice -n "${priority}" make --no-print-directory "${target}" >"build/ci/${target}.log" 2>&1
-    echo "$? $(($(date +%s) - start))" >"build/ci/${target}.status"
-  ) &
-done
-wait
+formal/run.sh >build/ci/formal.log 2>&1 &
+formal_pid=$!
 
+# make coverage runs the test suite, so the suite runs once. The mutants come
+# after it rather than beside it, because a mutant test that overruns its
+# time limit on a loaded machine counts as a survivor.
 status=0
-for target in "${targets[@]}"; do
+for target in lint elab coverage mutants; do
   echo "== make ${target}"
-  cat "build/ci/${target}.log"
-  rc=missing
-  seconds=unknown
-  read -r rc seconds <"build/ci/${target}.status"
-  if [[ ${rc} != 0 ]]; then
+  start=$(date +%s)
+  if ! make --no-print-directory "${target}"; then
     echo "== make ${target}: FAIL"
     status=1
   fi
-  echo "== make ${target}: ${seconds} s"
+  echo "== make ${target}: $(($(date +%s) - start)) s"
 done
+
+echo "== make formal"
+start=$(date +%s)
+if ! wait "${formal_pid}"; then
+  echo "== make formal: FAIL"
+  status=1
+fi
+cat build/ci/formal.log
+echo "== make formal: ended $(($(date +%s) - start)) s after the other targets"
 exit "${status}"

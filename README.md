@@ -51,8 +51,8 @@ findings and their tests. `sw/kfs_regs.h` is the register header for software.
 
 ## Build and test
 
-The test command is `make ci`. It runs the targets below side by side, as
-the coverage note describes under Run time in CI. The suite runs once, inside
+The test command is `make ci`. It runs the targets below, with the formal jobs
+beside the others, as the coverage note describes under Run time in CI. The suite runs once, inside
 `make coverage`, which reports every test as `make test` does. `make test`
 runs the same suite without coverage, for use during development.
 
