@@ -250,6 +250,15 @@ Module                      Contents
 ``kfs_fft_cross``           cross-lane stages m to m+2
 ==========================  ===================================================
 
+Every rotator has a full ``kfs_twiddle``, although the small ones use few
+twiddles. At L = 17 rotators p = 3, 4 and 5 (after lane stages 7, 9 and 11)
+need 33, 9 and 3 folded first-octant entries, and rotator 2 already needs
+129. A constant table of folded entries in place of the generators of
+rotators 3 to 5 would save up to 28,041 cells and 3,451.8 µm² of cell area
+(about 3% of the unit), three times the 9,347 cells and 1,150.6 µm² of one
+``kfs_twiddle`` with its table in ``make synth``, less the cells of the
+tables themselves, which were not synthesized. This option is not built.
+
 Memories
 --------
 

@@ -181,10 +181,11 @@ Results
 
 The figures below were printed by ``syn/report.py`` at the end of one
 ``make synth`` run of every unit, one unit at a time
-(``KFS_SYNTH_JOBS=1``), on the RTL of this tree. The run took 51 minutes and
-exited zero. Bits are logical bits as the RTL declares them, and macro bits
-are the nominal capacity of the stand-in macros that hold them. Cells are
-standard cells, every instance of a kept module counted.
+(``KFS_SYNTH_JOBS=1``), on the RTL of commit 875a8ab. The run took 84
+minutes and exited zero, and its largest process peaked at 3.3 GB. Bits are
+logical bits as the RTL declares them, and macro bits are the nominal
+capacity of the stand-in macros that hold them. Cells are standard cells,
+every instance of a kept module counted.
 
 .. list-table::
    :header-rows: 1
@@ -202,101 +203,101 @@ standard cells, every instance of a kept module counted.
      - 16,384
      - 16,384
      - 2 fakeram7_256x32
-     - 32,723
-     - 4,584.2
+     - 32,676
+     - 4,586.2
      - 688.0
-     - 134
+     - 111
    * - ``kfs_pfb``
      - 11,010,048
      - 11,010,048
      - 96 fakeram7_256x256, 576 fakeram7_256x32
-     - 119,402
-     - 16,138.0
+     - 123,450
+     - 16,480.1
      - 462,316.1
-     - 532
+     - 700
    * - ``kfs_fft``
      - 4,673,664
      - 4,682,496
      - 558 fakeram7_256x32, 21 fakeram7_64x28, 9 fakeram7_128x64
-     - 901,395
-     - 121,107.7
+     - 920,808
+     - 122,897.6
      - 196,619.7
-     - 354
+     - 1,784
    * - ``kfs_separate``
      - 4,718,592
      - 5,111,808
      - 64 fakeram7_2048x39
-     - 42,029
-     - 6,003.1
+     - 41,842
+     - 5,984.3
      - 214,646.8
-     - 116
+     - 229
    * - ``kfs_stokes``
      - 0
      - 0
      - none
-     - 84,913
-     - 10,552.3
+     - 83,590
+     - 10,468.1
      - 0
-     - 608
+     - 144
    * - ``kfs_sk``
      - 10,027,008
      - 10,133,504
      - 1,216 fakeram7_256x32, 128 fakeram7_64x21
-     - 147,628
-     - 21,868.0
+     - 150,084
+     - 22,080.7
      - 425,509.4
-     - 397
+     - 305
    * - ``kfs_integrator``
      - 9,437,184
      - 9,437,184
      - 1,152 fakeram7_256x32
-     - 54,604
-     - 8,312.8
+     - 55,026
+     - 8,353.2
      - 396,270.7
-     - 192
+     - 379
    * - ``kfs_filterbank``
      - 3,145,728
      - 3,186,688
      - 1,152 fakeram7_64x21, 1,024 fakeram7_64x25
-     - 67,335
-     - 9,214.3
+     - 67,564
+     - 9,235.6
      - 133,810.6
-     - 389
+     - 1,131
    * - ``kfs_dma``
      - 786,432
      - 786,432
      - 96 fakeregfile_128x64
-     - 91,314
-     - 13,179.8
+     - 88,602
+     - 12,945.9
      - 26,418.0
-     - 221
+     - 159
    * - ``kfs_ctrl``
      - 0
      - 0
      - none
-     - 14,211
-     - 1,878.3
+     - 14,357
+     - 1,895.0
      - 0
-     - 71
+     - 74
    * - Total
      - 43,815,040
      - 44,364,544
      - 6,094 macros
-     - 1,555,554
-     - 212,838.6
+     - 1,577,999
+     - 214,926.8
      - 1,856,279.4
-     - 3,014
+     - 5,016
 
 Logical bits come from the elaborated hierarchy of every unit, and their
-total is 43,815,040 bits against the limit of 44,000,000. A run of
-``syn/run_synth.sh kfs_fft`` alone, before the whole run, gave the same
-``kfs_fft`` figures in 383 seconds.
+total is 43,815,040 bits against the limit of 44,000,000.
 
 The largest shared modules of ``kfs_fft`` are listed below, from the module
 list of the same report. Cells and area are for one instance, submodules
-included. The fourteen delay-feedback stages, the six rotator stages and
-every RAM wrapper have their own modules, because their depths, positions
-and twiddle sets differ.
+included. The fourteen delay-feedback stages and every RAM wrapper have
+their own modules, because their depths and positions differ. Only the
+rotator after lane stage 7 stays a module of its own. The lane rotator and
+the other five rotators are flattened into ``kfs_fft``, and their generators
+and multipliers remain kept modules, counted in the rows below.
 
 .. list-table::
    :header-rows: 1
@@ -308,35 +309,28 @@ and twiddle sets differ.
      - Cell area each (µm²)
    * - ``kfs_fft_butterfly`` (delay-feedback lanes and cross-lane stage)
      - 124
-     - 1,507
-     - 161.0
-   * - ``kfs_fft_cmul`` (rotator stages and lane rotator)
+     - 1,560
+     - 167.8
+   * - ``kfs_fft_cmul`` (rotators and lane rotator)
      - 55
-     - 8,460
-     - 1,044.3
+     - 8,690
+     - 1,066.6
    * - ``kfs_fft_cmul`` (cross-lane stage)
      - 2
-     - 8,694
-     - 1,059.8
+     - 8,877
+     - 1,070.6
    * - ``kfs_twiddle`` with its table
      - 13
-     - 9,280
-     - 1,144.1
-   * - ``kfs_fft_lane_rotator`` with its 7 multipliers and generators
+     - 9,347
+     - 1,150.6
+   * - ``kfs_fft_rotator`` after lane stage 7, with its generator and 8 multipliers
      - 1
-     - 125,088
-     - 15,467.9
+     - 79,084
+     - 9,717.5
    * - ``kfs_fft_cross`` with its butterflies and multipliers
      - 1
-     - 37,117
-     - 4,626.1
-
-The ``kfs_fft`` figures were taken before the logic that ``kfs_fft`` and
-its rotators held beside their submodules moved into ``kfs_fft_frame``, ``kfs_fft_rotator_index`` and
-``kfs_fft_lane_index``, and ``make synth`` was not run again since. The
-registers and gates are the same, but the module boundaries decide what the
-hierarchical mapping optimizes together, so the cells and area can shift
-slightly.
+     - 38,119
+     - 4,729.8
 
 Notes on the figures:
 
@@ -346,8 +340,8 @@ Notes on the figures:
   become memories over 4,096 bits, which the flow's memory check refuses. The
   largest memory that Yosys collects in the unit is 1,152 bits.
 - The complex multipliers and twiddle generators hold two thirds of the
-  FFT's cells (57 multipliers and 13 generators, about 603,000 cells), and
-  the 124 butterflies about 187,000.
+  FFT's cells (57 multipliers and 13 generators, about 617,000 cells), and
+  the 124 butterflies about 193,000.
 - ``kfs_sk`` passes because its packed pipeline copy ``old_q`` stays in
   flops. Its 8-bit mask RAM of 8,192 words takes 128 fakeram7_64x21, which
   hold 172,032 bits for 65,536, because no stand-in shape is narrower.
@@ -361,9 +355,9 @@ Notes on the figures:
   36-bit word.
 - Macro area dominates every unit with memory. The fakeram figures are
   stand-ins and say nothing about the density of a real memory compiler.
-- Wall times are for one unit at a time on a shared 8-core machine beside a
-  layout run and other jobs, and they vary by up to a factor of two between
-  runs.
+- Wall times are for one unit at a time on a shared 8-core machine beside
+  layout runs, a full-size simulation and other jobs, and they vary widely
+  between runs. ``kfs_fft`` alone has taken from 354 to 1,784 seconds.
 
 What was not run
 ----------------

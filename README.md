@@ -103,7 +103,7 @@ initial state on fixed seeds.
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
 | Top-level runs passing (68 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 69 of 69 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
-| Standard cells and cell area at full size, all units | reported | 1,555,554 cells, 212,838.6 um2 (macros 1,856,279.4 um2) | `make synth` |
+| Standard cells and cell area at full size, all units | reported | 1,577,999 cells, 214,926.8 um2 (macros 1,856,279.4 um2) | `make synth` |
 | Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +49 ps (`kfs_ctrl`) to +641 ps, every unit | `make timing` |
 | Paths between units against their link budget | 0 or more | every one of 66 links, worst margin 566 ps | `make timing` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.2% branches | `make coverage` |
@@ -189,5 +189,3 @@ of the design.
   held while the chain drains take the start cycle from the record headers of
   the new run and check it against a window whose upper end, eight frames
   after the old run's last pin beat, is the model's reading.
-- The folded constant twiddle tables for small rotator stages are not built,
-  so every rotator stage has a full generator.
