@@ -100,60 +100,47 @@ Results
 Slack is the worst setup slack with the margin applied, in picoseconds.
 Input and output are the worst slacks of the paths that start at an input or
 end at an output. Cells are counted after mapping, before the fanout trees.
-Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it.
+Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it,
+on the RTL of commit 875a8ab. ``kfs_fft`` was run on its own beside
+``make synth`` (51 minutes, 3.0 GB peak), and the other ten units by
+``syn/timing_all.sh`` two at a time (15 minutes, 1.1 GB peak), which then
+ran the check of paths between units on the figures of all eleven.
 
-==================  =======  ======  ======  ======  ============================================================
-Unit                Cells    Slack   Input   Output  Worst path
-==================  =======  ======  ======  ======  ============================================================
-``kfs_ingress``     26,309   196     196     196     commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         631,672  70      675     1,187   lane rotator ``kfs_twiddle``, inside the coarse-fine product
-``kfs_dma``         76,408   196     670     946     ring 0 ``length_words_s1`` to the drop counter ``close_drop_count``
-``kfs_ctrl``        10,689   49      159     49      ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
-``kfs_twiddle``     5,621    278     839     1,195   inside the coarse-fine product
-``kfs_filterbank``  59,766   358     647     889     ``r3_ctx`` to ``u_pack.s1_low``
-``kfs_pfb``         96,443   641     955     1,104   ``taps_q`` to the tap product register ``high_q``
-``kfs_separate``    33,814   410     410     1,189   ``fft_separate_frame`` to the held status register
-``kfs_stokes``      67,244   107     906     1,189   stage 1 registers to one partial product of stage 2
-``kfs_sk``          126,437  154     318     1,189   ``params_q`` (s2_shift) to ``xx_term_s4``, S2 term rounding
-``kfs_integrator``  45,885   481     1,142   1,061   ``release_data_q`` to the header output
-==================  =======  ======  ======  ======  ============================================================
+==================  =======  =====  =======  =======  ==================================================================================
+Unit                Cells    Slack  Input    Output   Worst path
+==================  =======  =====  =======  =======  ==================================================================================
+``kfs_ingress``     26,769   179.5  179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
+``kfs_fft``         632,349  82.9   673.4    1,186.9  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
+``kfs_dma``         76,247   118.2  378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
+``kfs_ctrl``        11,302   125.3  151.8    125.3    ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
+``kfs_twiddle``     5,732    555.7  839.1    1,194.6  inside the coarse-fine product
+``kfs_filterbank``  59,636   300.0  678.0    824.7    ``r3_ctx`` to ``u_pack.s1_low``
+``kfs_pfb``         96,282   665.4  859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
+``kfs_separate``    33,814   409.8  409.8    1,188.8  ``fft_separate_frame`` to the held status register
+``kfs_stokes``      67,313   112.8  883.8    1,188.8  stage 1 registers to one partial product of stage 2
+``kfs_sk``          127,737  234.4  445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
+``kfs_integrator``  45,885   481.3  1,142.3  1,061.1  ``release_data_q`` to the header output
+==================  =======  =====  =======  =======  ==================================================================================
 
-Every unit meets the margin. The rows of ``kfs_fft`` and ``kfs_twiddle``
-were measured before the RAM wrappers took their read side from the shared
-``kfs_ram_read_mux``, and the other rows after it. That change keeps the
-cycles of the wrappers and moves a few registers only. The constant row select
-of single-row tilings is gone, and the flop form of ``kfs_ram_sp`` carries its
-read flag in one more register. The ``kfs_ctrl`` row was measured before the
-table access tag, and the same script on the tagged RTL gives +108.7 ps.
-The ``kfs_fft`` row also predates the move of the logic that ``kfs_fft``
-and its rotators held beside their submodules into ``kfs_fft_frame``, ``kfs_fft_rotator_index`` and
-``kfs_fft_lane_index``. The move keeps every register and gate, and the
-script flattens the unit, but the unit was not timed again.
+Every unit meets the margin, with no failing endpoint. The worst slack is
+that of ``kfs_fft``, inside the coarse-fine product of the twiddle
+generators of the lane rotator.
 
-``kfs_dma`` missed the margin by 21 to 162 ps on the RTL before its last
-change, on a path from the written-word count of an ingest (``written_q``)
-through the length check into the upper bits of the drop counter
-(``close_drop_count``). Three runs of the same script on nearly the same
-logic spread from +3 to -162 ps, so the path had no room of its own. The
-ingest now keeps the words that the open record still expects in a register
-(``remaining_q``) and compares the FIFO level against a constant for every
-beat size, so the close decision holds no wide adder. The row above is that
-RTL. The link check below was run with the earlier ``kfs_dma`` port figures
-(426 and 925 ps), which the new ones only improve.
+``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
+ingest, on a path from the written-word count (``written_q``) through the
+length check into the upper bits of the drop counter (``close_drop_count``).
+The ingest now keeps the words that the open record still expects in a
+register (``remaining_q``) and compares the FIFO level against a constant
+for every beat size, so the close decision holds no wide adder.
 
 ``kfs_ctrl`` decodes the APB address in the setup phase and serves the
 access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
 the same cycles as before.
 
 ``kfs_fft`` missed the margin by 226 ps in the 18 x 16 products of
-``kfs_fft_cmul``, from the registered twiddle copy to the first product
-register, with twenty failing endpoints. The products are now registered as
-partial products, as described above, and the whole FFT meets the margin by
-70 ps with no failing endpoint. Its worst path now lies inside the
-coarse-fine product of the twiddle generators of the lane rotator (lanes 4
-and 1). On its own, the stage 0 delay line (``kfs_fft_delay`` with
-DEPTH=8192, 288 stand-in macros) has 1,014 ps of slack at its output and
-1,282 ps at every register, where it had -9,800 ps.
+``kfs_fft_cmul`` while each product was formed in one cycle, from the
+registered twiddle copy to the first product register. The products are now
+registered as partial products, as described above.
 
 Paths between units
 -------------------
@@ -199,8 +186,8 @@ Two units have paths from an input port to an output port:
   ``ctrl_ingress_pps_count``, ``ctrl_ingress_sample_offset`` and
   ``apb_pslverr``; ``ingress_ctrl_running`` and ``chain_busy`` to
   ``ctrl_ingress_start``; ``chain_busy``, ``ingress_ctrl_running``,
-  ``ingress_ctrl_config_count``, ``filterbank_ctrl_config_count`` and
-  ``dma_ctrl_head`` to ``apb_prdata``.
+  ``ingress_ctrl_config_count``, ``filterbank_ctrl_config_count``,
+  ``dma_ctrl_head`` and ``dma_ctrl_axi_halted`` to ``apb_prdata``.
 - ``kfs_ingress``: ``ctrl_ingress_commit_spectrum`` and
   ``ctrl_ingress_commit_armed`` to ``ingress_ctrl_commit_taken``.
 
@@ -209,38 +196,29 @@ So some paths cross two links within one cycle, from ``kfs_ingress`` through
 from ``kfs_ctrl`` through ``kfs_ingress`` back into ``kfs_ctrl`` (the commit
 match). The check follows them as described.
 
-The table gives the worst link of each group. The figures come from
-``make timing`` (``syn/timing_all.sh``) run for ``kfs_ctrl`` and
-``kfs_ingress`` after runs of every other unit but ``kfs_fft``, whose links
-were checked from its row above with
-``syn/timing_links.py --bound kfs_fft=675,1187``. All 66 links pass. Eight
-of them rest on that bound: the four links between ``kfs_ctrl`` and
-``kfs_fft`` (the configuration, the overflow bits, the spectrum overflow AND
-and the frame valid in ``chain_busy``), with margins of 864 to 1,751 ps, and
-the four links of the FFT in the signal chain, with 1,076 to 1,948 ps.
+The table gives the worst link of each group, from the same ``make timing``
+run as the unit rows above. All 67 links pass.
 
-============================================  ======  ==============================================================================================
-Links                                         Margin  Worst path
-============================================  ======  ==============================================================================================
-``chain_busy`` from eight units               566     ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-Ingress status to control                     733     ``ingress_ctrl_running`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-Start, stop, commit and time base to ingress  905     ``apb_psel`` through ``kfs_ctrl`` to ``ctrl_ingress_start``, into an ingress register
-Counters and state read by control            910     ``filterbank_ctrl_config_count`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-Configuration to every unit                   933     ``ctrl_ingress_live`` register to an ingress register
-Events to the statistics counters             977     ``ingress_ctrl_zero_filled_event`` register to a ``kfs_ctrl`` register
-Table requests                                1,525   ``ctrl_units_table_req`` register to an ingress register
-Table answers                                 1,567   PFB ``table_rsp`` register to a ``kfs_ctrl`` register
-Signal chain, ingress to DMA                  1,076   ``fft_separate_frame`` (``kfs_fft`` bound) to a ``kfs_separate`` register
-============================================  ======  ==============================================================================================
+============================================  =======  ==============================================================================================
+Links                                         Margin   Worst path
+============================================  =======  ==============================================================================================
+``chain_busy`` from eight units               467.9    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+Ingress status to control                     703.5    ``ingress_ctrl_spectrum`` register to a ``kfs_ctrl`` register
+Start, stop, commit and time base to ingress  872.7    ``ctrl_ingress_commit_spectrum`` register to an ingress register
+Counters and state read by control            884.6    ``filterbank_ctrl_config_count`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+Configuration to every unit                   968.1    ``ctrl_ingress_live`` register to an ingress register
+Signal chain, ingress to DMA                  1,077.8  ``fft_separate_frame`` register to a ``kfs_separate`` register
+Events to the statistics counters             1,137.1  ``ingress_ctrl_overrange_event`` register to a ``kfs_ctrl`` register
+Table answers                                 1,495.5  PFB ``table_rsp`` register to a ``kfs_ctrl`` register
+Table requests                                1,499.2  ``ctrl_units_table_req`` register to a PFB register
+============================================  =======  ==============================================================================================
 
-The worst path over two links has a margin of 1,403 ps. It runs from the
+The worst path over two links has a margin of 1,308.6 ps. It runs from the
 ``filterbank_busy`` register through ``chain_busy`` and the start gating of
 ``kfs_ctrl`` into an ingress register. The commit match, from
 ``ctrl_ingress_commit_spectrum`` through ``kfs_ingress`` back into
-``kfs_ctrl``, has 1,525 ps. The worst links end at ``apb_prdata``, whose read
-multiplexer takes register and input values in the cycle of the access.
-Without the ``kfs_fft`` bound the worst link of the signal chain is
-``sk_filterbank_frame`` at 1,315 ps.
+``kfs_ctrl``, has 1,519.9 ps. The worst link ends at ``apb_prdata``, whose
+read multiplexer takes register and input values in the cycle of the access.
 
 Not measured
 ------------
@@ -253,6 +231,4 @@ Not measured
 - The top level is not timed as one block. Its paths between units are
   covered by the check above, with an estimate of 25 ps per gate level for
   the logic of ``kfs_top``.
-- The links of ``kfs_fft`` were checked from its worst port slacks, because
-  its run takes hours and was not repeated with the port figures.
 

@@ -104,24 +104,22 @@ initial state on fixed seeds.
 | Top-level runs passing (68 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 69 of 69 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
 | Standard cells and cell area at full size, all units | reported | 1,577,999 cells, 214,926.8 um2 (macros 1,856,279.4 um2) | `make synth` |
-| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +49 ps (`kfs_ctrl`) to +641 ps, every unit | `make timing` |
-| Paths between units against their link budget | 0 or more | every one of 66 links, worst margin 566 ps | `make timing` |
+| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +82.9 ps (`kfs_fft`) to +665.4 ps, every unit | `make timing` |
+| Paths between units against their link budget | 0 or more | every one of 67 links, worst margin 467.9 ps | `make timing` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.2% branches | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Formal proofs | pass | every task: commit (unbounded), DMA write master with a free slave that may break AXI4, halt included (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding, with a reachability check that a publication is reached), DMA system (28 cycles) | `make formal` |
 | Layout, sign-off at both corners | every piece | 11 of 32 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle` and two FFT lane stages; the other pieces are not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl` and `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise`, all on the present RTL; `kfs_dma` passed both on earlier RTL and was not run again on the present RTL | `make netlist` |
 
-The `make targets`, `make synth` and `make timing` figures come from runs on
-earlier RTL. Since the `make targets` run, the control unit, the DMA ingest
-and the FFT multiplier were retimed, the RAM wrappers got a shared read
-multiplexer, table accesses got a tag, the DMA got its write response check,
-and the PFB, FFT, Stokes and SK units were split into submodules for layout.
-Each of these keeps every port cycle and result in normal traffic, which
-the unit tests and the top-level suite show, and the splits were also
-compared cycle by cycle with the modules they replace. None of them changes
-a memory, so the SRAM figure stands. The cell counts and slack of
-`make synth` and `make timing` were not measured again after them.
+The `make targets`, `make synth` and `make timing` figures were measured on
+the RTL of commit 875a8ab, which is the RTL of this tree. `make targets` ran
+on commit 7b9c4ee, whose target script writes the expected interrupt file
+that the testbench requires, and took 31 minutes. `make synth` took 84
+minutes one unit at a time. `make timing` ran `kfs_fft` on its own beside
+`make synth` (51 minutes) and then the other units and the check of paths
+between units (15 minutes). The X-only figure is 80.06 dB before rounding,
+so it clears its line by less than 0.1 dB.
 
 `doc/synthesis.rst` gives the bits, macros, cells and area per unit,
 `doc/timing.rst` the slack per unit and the check of paths between units,
