@@ -45,11 +45,23 @@ pnr:
 	status=0; for piece in $(PNR_PIECES); do \
 	  syn/pnr.sh $$(tr ':,' '  ' <<< "$$piece") || status=1; done; exit $$status
 
-# Netlist test per unit at LOG2_POINTS=10: synthesis, top-level scenario and reset from X.
-# An entry unit=<netlist.v> takes that netlist instead of synthesizing, and
-# units joined by + are swapped in one build.
-NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk \
-                 kfs_filterbank
+# Netlist tests: synthesis, top-level scenario and reset from X. An entry is one
+# testbench build of pieces joined by +, each written module[:LOG2_POINTS][:NAME=VALUE,...]
+# (size 10 by default), and piece=<netlist.v> takes that netlist instead of synthesizing.
+# FFT pieces carry the LATENCY that kfs_fft gives them, because it sets a constant
+# in their logic. The DMA pieces run at 13, the layout size of ring 0.
+NETLIST_FFT_STAGES = kfs_fft_sdf_stage:STAGE=0,LATENCY=0+kfs_fft_sdf_stage:STAGE=1,LATENCY=65+$\
+  kfs_fft_sdf_stage:STAGE=2,LATENCY=101+kfs_fft_sdf_stage:STAGE=3,LATENCY=118+$\
+  kfs_fft_sdf_stage:STAGE=4,LATENCY=130+kfs_fft_sdf_stage:STAGE=5,LATENCY=135+$\
+  kfs_fft_sdf_stage:STAGE=6,LATENCY=141
+NETLIST_FFT_PARTS = kfs_fft_frame+kfs_fft_cmul+kfs_twiddle+kfs_fft_cross:LATENCY=146+$\
+  kfs_fft_rotator_frame:LATENCY=98+kfs_fft_rotator_frame:LATENCY=127+$\
+  kfs_fft_rotator_frame:LATENCY=138+kfs_fft_rotator_frame:LATENCY=143+$\
+  kfs_fft_rotator_index:PAIR=0+kfs_fft_rotator_index:PAIR=1+kfs_fft_rotator_index:PAIR=2+$\
+  kfs_fft_lane_index
+NETLIST_DMA_PIECES = kfs_dma_ring:13:RING=0+kfs_dma_ring:13:RING=1,BEAT_W=128+kfs_dma_axi_write:13
+NETLIST_UNITS ?= kfs_ctrl kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk kfs_filterbank \
+                 $(NETLIST_FFT_STAGES) $(NETLIST_FFT_PARTS) kfs_separate:13 $(NETLIST_DMA_PIECES)
 netlist:
 	status=0; for entry in $(NETLIST_UNITS); do syn/netlist_test $${entry//+/ } || status=1; done; exit $$status
 

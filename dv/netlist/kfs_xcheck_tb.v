@@ -313,6 +313,9 @@ module kfs_xcheck_tb;
     "table_done              ",
     "ingress_pfb_frame.valid "
   };
+`elsif KFS_XCHECK_PIECE
+  // Ports, instance and the outputs to read, written by syn/netlist_xcheck
+  `include "piece.vh"
 `endif
 
   // RESET AND CHECK

@@ -6,14 +6,23 @@ log2=${1:-10}
 mode=${2:-rtl}
 units="ingress pfb fft separate stokes sk integrator filterbank dma ctrl"
 out=$root/build/top/obj_${mode}_${log2}
-# Netlist mode swaps the units of KFS_TB_NETLIST_UNITS for KFS_TB_NETLIST_FILES
+# Netlist mode swaps the modules of KFS_TB_NETLIST_MODULES for KFS_TB_NETLIST_FILES
+netlist_modules=""
 netlist_units=""
 if [ "$mode" = netlist ]; then
-  netlist_units=${KFS_TB_NETLIST_UNITS:?units to swap}
-  out=$root/build/top/obj_netlist_${KFS_TB_NETLIST_LABEL:-${netlist_units// /_}}_${log2}
+  netlist_modules=${KFS_TB_NETLIST_MODULES:?modules to swap}
+  out=$root/build/top/obj_netlist_${KFS_TB_NETLIST_LABEL:-${netlist_modules// /_}}_${log2}
 fi
 mkdir -p "$out"
 cd "$root"
+
+# A netlist wrapper stops elaboration with $fatal for a parameter set it has
+# no netlist for, which Verilator would otherwise only warn about. The
+# netlists are hierarchical blocks.
+netlist_flags=()
+if [ "$mode" = netlist ]; then
+  netlist_flags=(-Werror-USERFATAL --hierarchical)
+fi
 
 # Design files
 design=()
@@ -43,8 +52,14 @@ else
   design=(rtl/common/kfs_pkg.sv "${design[@]/rtl\/common\/kfs_pkg.sv/}")
   design=($(printf '%s\n' "${design[@]}" | awk 'NF && !seen[$0]++'))
   design=(rtl/common/kfs_pkg.sv dv/tb/kfs_tb_regs_pkg.sv "${design[@]:1}")
-  for unit in $netlist_units; do
-    design=($(printf '%s\n' "${design[@]}" | grep -v "^rtl/$unit/"))
+  # A unit loses its checker when any of its modules is swapped, because the
+  # checkers read names inside their units
+  for module in $netlist_modules; do
+    file=$(grep -l "^module $module\b" "${design[@]}" | head -n 1)
+    [ -n "$file" ] || { echo "FAIL: no module $module to swap"; exit 1; }
+    design=($(printf '%s\n' "${design[@]}" | grep -vx "$file"))
+    unit=$(basename "$(dirname "$file")")
+    [[ " $netlist_units " == *" $unit "* ]] || netlist_units+=" $unit"
   done
   design+=(${KFS_TB_NETLIST_FILES:-})
 
@@ -78,7 +93,7 @@ verilator --binary --timing --assert -j 2 ${COVERAGE_DIR:+--coverage-line --cove
   --x-initial unique --x-assign unique \
   --timescale 1ps/1ps \
   -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
-  --top-module kfs_tb_top -GLOG2_POINTS="$log2" \
+  "${netlist_flags[@]}" --top-module kfs_tb_top -GLOG2_POINTS="$log2" \
   -Irtl/common -Irtl/dma \
   "${defines[@]}" \
   --Mdir "$out" -o Vkfs_tb_top \

@@ -30,13 +30,14 @@ cases=(
   halt_in_recovery
   halt_reset_running
 )
-# Cases at full size run from dv/tb/run_full.sh
+# Cases at full size run from dv/tb/run_full.sh, and those at 13 from syn/netlist_test
 full_size=(full_size full_rate_full_size)
+other_size=(white_noise_13 full_rate_13)
 for file in dv/tests/cases/*.py; do
   [ -f "$file" ] || continue
   name=$(basename "$file" .py)
   [[ $name == _* ]] && continue
-  [[ " ${full_size[*]} " == *" $name "* ]] && continue
+  [[ " ${full_size[*]} ${other_size[*]} " == *" $name "* ]] && continue
   [[ " ${cases[*]} " == *" $name "* ]] || cases+=("$name")
 done
 
