@@ -60,8 +60,9 @@ NETLIST_FFT_PARTS = kfs_fft_frame+kfs_fft_cmul+kfs_twiddle+kfs_fft_cross:LATENCY
   kfs_fft_rotator_index:PAIR=0+kfs_fft_rotator_index:PAIR=1+kfs_fft_rotator_index:PAIR=2+$\
   kfs_fft_lane_index
 NETLIST_DMA_PIECES = kfs_dma_ring:13:RING=0+kfs_dma_ring:13:RING=1,BEAT_W=128+kfs_dma_axi_write:13
-NETLIST_UNITS ?= kfs_ctrl kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk kfs_filterbank \
-                 $(NETLIST_FFT_STAGES) $(NETLIST_FFT_PARTS) kfs_separate:13 $(NETLIST_DMA_PIECES)
+NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk \
+                 kfs_filterbank $(NETLIST_FFT_STAGES) $(NETLIST_FFT_PARTS) kfs_separate:13 \
+                 $(NETLIST_DMA_PIECES)
 netlist:
 	status=0; for entry in $(NETLIST_UNITS); do syn/netlist_test $${entry//+/ } || status=1; done; exit $$status
 
