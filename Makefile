@@ -33,14 +33,20 @@ timing:
 
 # Layout pieces as module:LOG2_POINTS[:NAME=VALUE,...], one flow run at a time
 PNR_PIECES ?= kfs_ctrl:10 kfs_ingress:10 kfs_integrator:10 kfs_filterbank:10 kfs_separate:13 \
-  kfs_fft_sdf_stage:10:STAGE=0 kfs_fft_sdf_stage:10:STAGE=1 kfs_fft_sdf_stage:10:STAGE=2 \
-  kfs_fft_sdf_stage:10:STAGE=3 kfs_fft_sdf_stage:10:STAGE=4 kfs_fft_sdf_stage:10:STAGE=5 \
-  kfs_fft_sdf_stage:10:STAGE=6 kfs_fft_cmul:10 kfs_twiddle:10 kfs_fft_cross:10 \
-  kfs_fft_frame:10 kfs_fft_rotator_frame:10 kfs_fft_rotator_index:10:PAIR=0 \
-  kfs_fft_rotator_index:10:PAIR=1 kfs_fft_rotator_index:10:PAIR=2 kfs_fft_lane_index:10 \
+  $(PNR_FFT_STAGES) kfs_fft_cmul:10 kfs_twiddle:10 kfs_fft_cross:10:LATENCY=146 \
+  kfs_fft_frame:10 kfs_fft_rotator_frame:10:LATENCY=98 kfs_fft_rotator_frame:10:LATENCY=127 \
+  kfs_fft_rotator_frame:10:LATENCY=138 kfs_fft_rotator_frame:10:LATENCY=143 \
+  kfs_fft_rotator_index:10:PAIR=0 kfs_fft_rotator_index:10:PAIR=1 kfs_fft_rotator_index:10:PAIR=2 \
+  kfs_fft_lane_index:10 \
   kfs_dma_ring:13:RING=0 kfs_dma_ring:10:RING=1,BEAT_W=128 kfs_dma_axi_write:10 \
   kfs_stokes_channel:10 kfs_stokes_frame:10 kfs_pfb_memory:10 kfs_pfb_lane:10 \
   kfs_sk_control:10 kfs_sk_channel:10 kfs_sk_eval:10 kfs_sk_schedule:10
+# The FFT pieces carry the LATENCY that kfs_fft gives each instance at 10,
+# because it sets a constant in their frame position logic.
+PNR_FFT_STAGES = kfs_fft_sdf_stage:10:STAGE=0,LATENCY=0 kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65 \
+  kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101 kfs_fft_sdf_stage:10:STAGE=3,LATENCY=118 \
+  kfs_fft_sdf_stage:10:STAGE=4,LATENCY=130 kfs_fft_sdf_stage:10:STAGE=5,LATENCY=135 \
+  kfs_fft_sdf_stage:10:STAGE=6,LATENCY=141
 pnr:
 	status=0; for piece in $(PNR_PIECES); do \
 	  syn/pnr.sh $$(tr ':,' '  ' <<< "$$piece") || status=1; done; exit $$status

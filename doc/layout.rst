@@ -17,12 +17,15 @@ lines of ``rtl/kfs.f``, every line of the module's own folder and the three
 ASAP7 macro shims. ``LOG2_POINTS`` is passed when the module has it, and the
 named parameters follow. Every other parameter keeps its default.
 
-A submodule piece is given the parameters that shape its logic. The FFT stage
-``STAGE`` sets the delay length and whether the stage applies -j, the
-rotator index's ``PAIR`` sets its multiply, and the DMA ring's ``RING`` and
-``BEAT_W`` set the FIFO and the input word. The
-``LATENCY`` parameters of the FFT stages only move the constant that a stage
-subtracts from the frame position, so we leave them at their defaults.
+A submodule piece is given the parameters that shape its logic, with the
+values of its instances at the piece's size. The FFT stage ``STAGE`` sets the
+delay length and whether the stage applies -j, the rotator index's ``PAIR``
+sets its multiply, and the DMA ring's ``RING`` and ``BEAT_W`` set the FIFO and
+the input word. ``LATENCY`` of the FFT lane stages, rotator frames and
+cross-lane stage is the constant that the piece subtracts from the frame
+position, so it changes the piece's logic, and each piece carries the value
+that ``kfs_fft`` gives its instance at 10. The four rotator frames differ only
+in it and are four pieces.
 
 We size the pieces from the flow's synthesis step (``KFS_PNR_TARGET=synth
 syn/pnr.sh <piece>``), which stops after synthesis and prints the cell count.
