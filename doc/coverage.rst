@@ -105,8 +105,8 @@ Half an hour is still exceeded in these cases:
   about twice as long and the memory would not fit;
 - on a machine with six cores or fewer, where the CPU time alone fills
   nearly 30 minutes;
-- if ``reach1`` slows down under contention to near its 30-minute job limit,
-  which then fails the formal target.
+- if ``reach1`` slows down under contention, which it did to beyond
+  30 minutes in a rehearsal beside layout runs.
 
 Exclusions
 ----------

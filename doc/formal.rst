@@ -47,7 +47,7 @@ reach ``reach1``      smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 
                       (bitwuzla)                                                   reached
 ====================  ==========  ======================  ==========  ===========  ==================
 
-``formal/run.sh`` starts the four jobs together, each with its own 30-minute
+``formal/run.sh`` starts the four jobs together, each with its own 60-minute
 limit, and sby runs at most two processes of one job at a time (``sby -j 2``,
 ``FORMAL_JOBS``), so the whole run uses at most eight. The times in the table
 come from an earlier run of ``make ci``, in which the jobs ran one after
@@ -73,7 +73,10 @@ record  8 min 59 s   0.3 GB per task
 The run took 42 minutes 22 seconds and 47 minutes of CPU time, so a job
 keeps little more than one core busy on average. Side by side, the four jobs
 need at most about 6 GB, and the run ends with ``reach1``, one solver
-process for 18 to 19 minutes on that machine.
+process for 18 to 19 minutes on that machine. In a rehearsal of the CI run
+beside layout runs, with the four jobs, the coverage suite and other builds
+together, ``reach1`` did not finish within the earlier 30-minute limit, so the
+limit is now 60 minutes. A task that reaches it still fails.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with

@@ -181,8 +181,13 @@ Results
 
 The figures below were printed by ``syn/report.py`` at the end of one
 ``make synth`` run of every unit, one unit at a time
-(``KFS_SYNTH_JOBS=1``), on the RTL of commit 875a8ab. The run took 84
-minutes and exited zero, and its largest process peaked at 3.3 GB. Bits are
+(``KFS_SYNTH_JOBS=1``), which took 84 minutes and exited zero, with its
+largest process at 3.3 GB. ``kfs_fft`` and ``kfs_separate`` were then
+synthesized again (``syn/run_synth.sh kfs_fft kfs_separate``), because the
+busy outputs that cover a frame held inside them were added after the first
+run, and ``syn/report.py`` printed the table below from both runs. The RTL of
+the other units did not change between the runs, so the table is that of
+the RTL of this tree. Bits are
 logical bits as the RTL declares them, and macro bits are the nominal
 capacity of the stand-in macros that hold them. Cells are standard cells,
 every instance of a kept module counted.
@@ -219,18 +224,18 @@ every instance of a kept module counted.
      - 4,673,664
      - 4,682,496
      - 558 fakeram7_256x32, 21 fakeram7_64x28, 9 fakeram7_128x64
-     - 920,808
-     - 122,897.6
+     - 913,618
+     - 121,372.5
      - 196,619.7
-     - 1,784
+     - 864
    * - ``kfs_separate``
      - 4,718,592
      - 5,111,808
      - 64 fakeram7_2048x39
-     - 41,842
-     - 5,984.3
+     - 41,938
+     - 5,989.9
      - 214,646.8
-     - 229
+     - 113
    * - ``kfs_stokes``
      - 0
      - 0
@@ -283,10 +288,10 @@ every instance of a kept module counted.
      - 43,815,040
      - 44,364,544
      - 6,094 macros
-     - 1,577,999
-     - 214,926.8
+     - 1,570,905
+     - 213,407.3
      - 1,856,279.4
-     - 5,016
+     - 3,980
 
 Logical bits come from the elaborated hierarchy of every unit, and their
 total is 43,815,040 bits against the limit of 44,000,000.
@@ -309,8 +314,8 @@ and multipliers remain kept modules, counted in the rows below.
      - Cell area each (µm²)
    * - ``kfs_fft_butterfly`` (delay-feedback lanes and cross-lane stage)
      - 124
-     - 1,560
-     - 167.8
+     - 1,502
+     - 155.5
    * - ``kfs_fft_cmul`` (rotators and lane rotator)
      - 55
      - 8,690
@@ -329,8 +334,8 @@ and multipliers remain kept modules, counted in the rows below.
      - 9,717.5
    * - ``kfs_fft_cross`` with its butterflies and multipliers
      - 1
-     - 38,119
-     - 4,729.8
+     - 37,423
+     - 4,581.2
 
 Notes on the figures:
 
@@ -341,7 +346,7 @@ Notes on the figures:
   largest memory that Yosys collects in the unit is 1,152 bits.
 - The complex multipliers and twiddle generators hold two thirds of the
   FFT's cells (57 multipliers and 13 generators, about 617,000 cells), and
-  the 124 butterflies about 193,000.
+  the 124 butterflies about 186,000.
 - ``kfs_sk`` passes because its packed pipeline copy ``old_q`` stays in
   flops. Its 8-bit mask RAM of 8,192 words takes 128 fakeram7_64x21, which
   hold 172,032 bits for 65,536, because no stand-in shape is narrower.
@@ -357,7 +362,10 @@ Notes on the figures:
   stand-ins and say nothing about the density of a real memory compiler.
 - Wall times are for one unit at a time on a shared 8-core machine beside
   layout runs, a full-size simulation and other jobs, and they vary widely
-  between runs. ``kfs_fft`` alone has taken from 354 to 1,784 seconds.
+  between runs. ``kfs_fft`` alone has taken from 354 to 1,784 seconds. Between the two
+  runs of this table the cells of one butterfly, whose RTL did not change,
+  went from 1,560 to 1,502, so cell counts of the merged hierarchy also move
+  by a few percent from run to run.
 
 What was not run
 ----------------

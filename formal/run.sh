@@ -6,8 +6,9 @@ BUILD="$ROOT/build/formal"
 export TMPDIR=/tmp
 mkdir -p "$BUILD"
 
-# Every job starts at once with its own 30-minute limit, and FORMAL_JOBS caps
-# the solver processes of each job.
+# Every job starts at once with its own 60-minute limit, and FORMAL_JOBS caps
+# the solver processes of each job. The limit only catches a hung solver,
+# because reach1 alone needs about 18 minutes and more on a loaded machine.
 jobs=${FORMAL_JOBS:-2}
 
 # LAUNCH
@@ -18,7 +19,7 @@ for job in "$ROOT"/formal/*/*.sby; do
   # sby reads [files] relative to the directory it is started in
   (
     cd "$(dirname "$job")" || exit 1
-    timeout 1800 sby -f -j "$jobs" --prefix "$BUILD/$name" "$(basename "$job")" \
+    timeout 3600 sby -f -j "$jobs" --prefix "$BUILD/$name" "$(basename "$job")" \
       > "$BUILD/$name.log" 2>&1
     echo $? > "$BUILD/$name.rc"
   ) &
