@@ -161,13 +161,13 @@ ctrl        488/494 (98.8%)     206/209 (98.6%)
 dma         614/618 (99.4%)     278/283 (98.2%)
 fft         332/336 (98.8%)     106/106 (100.0%)
 filterbank  386/386 (100.0%)    123/125 (98.4%)
-ingress     627/649 (96.6%)     359/384 (93.5%)
+ingress     629/649 (96.9%)     361/384 (94.0%)
 integrator  138/138 (100.0%)    34/34 (100.0%)
 pfb         154/154 (100.0%)    36/36 (100.0%)
 separate    164/164 (100.0%)    51/51 (100.0%)
 sk          330/330 (100.0%)    94/94 (100.0%)
 stokes      123/124 (99.2%)     33/34 (97.1%)
-**total**   3420/3459 (98.9%)   1336/1374 (97.2%)
+**total**   3422/3459 (98.9%)   1338/1374 (97.4%)
 ==========  ==================  ==================
 
 The twiddle tables are now one constant per entry bit, so they hold far fewer
@@ -235,56 +235,39 @@ scenarios only.
 =============================  ==================================================  =======
 Cover point                    Condition                                           Count
 =============================  ==================================================  =======
-``commit_while_running``       the ingress takes an armed commit while running     5
-``commit_completed``           a commit reaches the last unit                      5
-``late_arm_refused``           an arm of a passed spectrum is refused              1
-``start_on_pps``               a start is taken on an accepted PPS edge            **0**
-``pps_missing_flagged``        a missing PPS edge is flagged                       1
-``pps_doubled_flagged``        a doubled PPS edge is flagged                       **0**
-``apb_error_response``         an APB access ends with PSLVERR                     **0**
-``table_write_refused``        a unit refuses a table access                       **0**
-``interrupt_raised``           the interrupt output rises                          **0**
-``drain_at_stop_bound``        the chain first goes idle exactly B cycles after    not run
+``commit_while_running``       the ingress takes an armed commit while running     23
+``commit_completed``           a commit reaches the last unit                      23
+``late_arm_refused``           an arm of a passed spectrum is refused              3
+``start_on_pps``               a start is taken on an accepted PPS edge            10
+``pps_missing_flagged``        a missing PPS edge is flagged                       17
+``pps_doubled_flagged``        a doubled PPS edge is flagged                       11
+``apb_error_response``         an APB access ends with PSLVERR                     48
+``table_write_refused``        a unit refuses a table access                       3
+``interrupt_raised``           the interrupt output rises                          138
+``drain_at_stop_bound``        the chain first goes idle exactly B cycles after    3
                                a STOP's access cycle
-``reset_while_running``        rst_n is asserted while the chain runs              10
-``zero_filled_cycle``          a lane valid drops while running                    11
-``histogram_forwarded``        two histogram samples meet on one bin               67
-``fft_stage_overflow``         an FFT stage saturates                              29,032
-``stokes_saturated``           a Stokes product saturates                          1,073
-``sk_block_blanked``           a release pass carries a blanked SK block           1,264
-``sk_block_blanked_by_diode``  the blanked block holds a diode transition          936
-``sk_block_flagged``           a release pass carries a flagged channel            367
-``sk_s2_saturated``            a released S2 sum is at full scale                  **0**
-``stop_during_dump``           a stop reaches the integrator with a record open    16
-``restart_mid_record``         a restart reaches it with a record open             4
-``integrator_record_aborted``  the integrator aborts a record                      19
+``reset_while_running``        rst_n is asserted while the chain runs              36
+``zero_filled_cycle``          a lane valid drops while running                    17
+``histogram_forwarded``        two histogram samples meet on one bin               488
+``fft_stage_overflow``         an FFT stage saturates                              44,532
+``stokes_saturated``           a Stokes product saturates                          2,096
+``sk_block_blanked``           a release pass carries a blanked SK block           1,704
+``sk_block_blanked_by_diode``  the blanked block holds a diode transition          1,352
+``sk_block_flagged``           a release pass carries a flagged channel            867
+``sk_s2_saturated``            a released S2 sum is at full scale                  384
+``stop_during_dump``           a stop reaches the integrator with a record open    68
+``restart_mid_record``         a restart reaches it with a record open             8
+``integrator_record_aborted``  the integrator aborts a record                      74
 ``filterbank_record_aborted``  the filterbank aborts a record                      **0**
-``ring_full_drop_integrator``  ring 0 refuses a record for lack of space           12
-``ring_full_drop_filterbank``  ring 1 refuses a record for lack of space           **0**
-``fifo_overflow_aborted``      a record is aborted on a FIFO overflow              **0**
-``both_rings_offer``           both rings offer a burst in one cycle               340
-``outstanding_at_limit``       32 bursts are outstanding                           **0**
-``axi_error_taken``            a write response carries an error                   1
+``ring_full_drop_integrator``  ring 0 refuses a record for lack of space           28
+``ring_full_drop_filterbank``  ring 1 refuses a record for lack of space           3
+``fifo_overflow_aborted``      a record is aborted on a FIFO overflow              2
+``both_rings_offer``           both rings offer a burst in one cycle               2,386
+``outstanding_at_limit``       32 bursts are outstanding                           3,772
+``axi_error_taken``            a write response carries an error                   13
 ``publish_after_axi_error``    a record is published after error recovery          243
 =============================  ==================================================  =======
 
-``drain_at_stop_bound`` was added after this run. The scenario
-``stop_drain_bound`` is made to reach it, and its count is not measured yet.
-
-The ten missed points are reached in the unit tests but in no top-level
-scenario:
-
-- ``start_on_pps``, ``pps_doubled_flagged``, ``apb_error_response``,
-  ``table_write_refused`` and ``interrupt_raised`` are exercised by
-  ``ctrl_unit``. A top-level case that starts on PPS with a doubled edge,
-  enables interrupts, writes a table while running and touches an unmapped
-  address would reach all five.
-- ``sk_s2_saturated`` is reached by the ``s2sat`` case of
-  ``sk_integrator_unit``. A top-level case needs M = 256 with ``s2_shift``
-  below the smallest safe value.
-- ``fifo_overflow_aborted`` and ``outstanding_at_limit`` are reached by the
-  ``fifo_overflow`` and ``throughput`` cases of ``dma_unit``. At the top level
-  they need long write-response delays while both rings are busy.
-- ``ring_full_drop_filterbank`` needs a top-level case with a small ring 1 that
-  the host does not drain, and ``filterbank_record_aborted`` needs a stop or
-  commit while a filterbank record with S above 1 is open.
+The one missed point, ``filterbank_record_aborted``, is reached in the
+filterbank unit test but in no top-level scenario, for the reason given in
+``dv/coverage/known_missed.txt``.
