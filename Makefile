@@ -66,9 +66,13 @@ NETLIST_FFT_PARTS = kfs_fft_frame+kfs_fft_cmul+kfs_twiddle+kfs_fft_cross:LATENCY
   kfs_fft_rotator_index:PAIR=0+kfs_fft_rotator_index:PAIR=1+kfs_fft_rotator_index:PAIR=2+$\
   kfs_fft_lane_index
 NETLIST_DMA_PIECES = kfs_dma_ring:13:RING=0+kfs_dma_ring:13:RING=1,BEAT_W=128+kfs_dma_axi_write:13
+# The PFB, Stokes and SK pieces share one build.
+NETLIST_PFB_PIECES = kfs_pfb_memory+kfs_pfb_lane
+NETLIST_STOKES_PIECES = kfs_stokes_channel+kfs_stokes_frame
+NETLIST_SK_PIECES = kfs_sk_control+kfs_sk_channel+kfs_sk_eval+kfs_sk_schedule
 NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk \
                  kfs_filterbank $(NETLIST_FFT_STAGES) $(NETLIST_FFT_PARTS) kfs_separate:13 \
-                 $(NETLIST_DMA_PIECES)
+                 $(NETLIST_DMA_PIECES) $(NETLIST_PFB_PIECES)+$(NETLIST_STOKES_PIECES)+$(NETLIST_SK_PIECES)
 netlist:
 	status=0; for entry in $(NETLIST_UNITS); do syn/netlist_test $${entry//+/ } || status=1; done; exit $$status
 
