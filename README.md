@@ -110,7 +110,7 @@ initial state on fixed seeds.
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Formal proofs | pass | every task: commit (unbounded), DMA write master with a free slave that may break AXI4, halt included (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding, with a reachability check that a publication is reached), DMA system (28 cycles) | `make formal` |
 | Layout, sign-off at both corners | every piece | 11 of 32 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle` and two FFT lane stages; the other pieces are not laid out (see Known issues) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl` and `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise`, all on the present RTL; `kfs_dma` passed both on earlier RTL and was not run again on the present RTL | `make netlist` |
+| Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl` and `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise`, all on the present RTL; `kfs_dma` passed both on earlier RTL and was not run again on the present RTL; the eight layout pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` pass both in one build, and `kfs_integrator`, `kfs_filterbank`, `kfs_pfb`, `kfs_stokes` and `kfs_sk` pass the reset check | `make netlist` |
 
 The `make targets`, `make synth` and `make timing` figures were measured on
 the RTL of commit 875a8ab, which is the RTL of this tree. `make targets` ran
