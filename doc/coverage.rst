@@ -99,6 +99,15 @@ coverage with four tests at a time and the mutants with four workers.
 In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
+A rehearsal of ``.ci/run`` on a clean clone of this tree, beside layout runs,
+a netlist build and a full-size timing run, took 64 minutes 49 seconds:
+lint 26 s, elab 67 s, coverage 2,286 s (the top-level suite 2,280 s and
+``ram_unit`` 1,792 s of it) and mutants 1,507 s. Every test, the coverage
+figures and 29 of 30 mutants passed, with the one equivalent waived. The
+formal task ``reach1`` ran past its 30-minute limit there (see the formal
+note), and ``ram_unit`` came within 8 s of its 1,800 s limit, so both limits
+are now an hour. The limits only catch a hang.
+
 Half an hour is still exceeded in these cases:
 
 - on the development machine beside layout runs, where every step above ran

@@ -76,7 +76,10 @@ need at most about 6 GB, and the run ends with ``reach1``, one solver
 process for 18 to 19 minutes on that machine. In a rehearsal of the CI run
 beside layout runs, with the four jobs, the coverage suite and other builds
 together, ``reach1`` did not finish within the earlier 30-minute limit, so the
-limit is now 60 minutes. A task that reaches it still fails.
+limit is now 60 minutes. A task that reaches it still fails. Every other
+task of that rehearsal passed. The ``reach`` job run again on its own with
+the new limit, still beside layout runs, passed both tasks, ``reach0`` in
+22 minutes 8 seconds and ``reach1`` in 30 minutes 22 seconds (1.9 GB).
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with

@@ -68,12 +68,12 @@ Other targets run outside CI because they take long.
 
 | Target | What it runs |
 |---|---|
-| `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL, full rate included (about 50 minutes) |
+| `make targets` | the full-size end-to-end case at 2^17 and the target measurements on the RTL, full rate included (about an hour) |
 | `make model` | the target measurements on the reference model at 2^17 |
-| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, hierarchy kept and identical modules mapped once, SRAM bits, cells and cell area (about 50 minutes) |
+| `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, hierarchy kept and identical modules mapped once, SRAM bits, cells and cell area (about 1.5 hours) |
 | `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin, then the budget check of every path between units |
 | `make pnr` | layout of each piece of `PNR_PIECES` (a unit or submodule, its `LOG2_POINTS` and parameters) with the stock OpenROAD flow, then the sign-off check of `syn/pnr_check.py` |
-| `make netlist` | each unit of `NETLIST_UNITS` synthesized at `LOG2_POINTS`=10, played in the top-level testbench against the model, and started from X in Icarus |
+| `make netlist` | each entry of `NETLIST_UNITS` (units, or layout pieces with their size and parameters) synthesized as for layout, played in the top-level testbench against the model, and started from X in Icarus |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 Python 3 with NumPy and SciPy, Verible, Icarus Verilog for the netlist reset check,
@@ -101,16 +101,16 @@ initial state on fixed seeds.
 | SK flagged fraction on Gaussian noise, false-alarm rate 0.01, 2^17 | within 25% | 0.0097 | `make targets` |
 | Records dropped at full rate (filterbank C=1, S=1, 8 bits, L=64, AWREADY and WREADY low 40% of cycles, responses up to 768 cycles late), 2^17 | none | none (4 of 4 ring 0 and 334 of 334 ring 1 records matched, both drop counters 0, 32 bursts outstanding at peak) | `make targets` (`full_rate_full_size`) |
 | Full-size end-to-end case, 2^17 | all records match | 1 + 148 records match | `make targets` |
-| Top-level runs passing (68 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 69 of 69 | `make coverage` |
+| Top-level runs passing (72 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 73 of 73 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
-| Standard cells and cell area at full size, all units | reported | 1,577,999 cells, 214,926.8 um2 (macros 1,856,279.4 um2) | `make synth` |
+| Standard cells and cell area at full size, all units | reported | 1,570,905 cells, 213,407.3 um2 (macros 1,856,279.4 um2) | `make synth` |
 | Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +82.9 ps (`kfs_fft`) to +665.4 ps, every unit | `make timing` |
 | Paths between units against their link budget | 0 or more | every one of 67 links, worst margin 467.9 ps | `make timing` |
-| RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.2% branches | `make coverage` |
+| RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.4% branches, every cover point but the listed one | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Formal proofs | pass | every task: commit (unbounded), DMA write master with a free slave that may break AXI4, halt included (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding, with a reachability check that a publication is reached), DMA system (28 cycles) | `make formal` |
 | Layout, sign-off at both corners | every piece | 11 of 32 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle` and two FFT lane stages; the other pieces are not laid out (see Known issues) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X | pass | `kfs_ctrl` and `kfs_ingress` pass both, `kfs_pfb`, `kfs_stokes`, `kfs_integrator`, `kfs_sk` and `kfs_filterbank` pass `white_noise`, all on the present RTL; `kfs_dma` passed both on earlier RTL and was not run again on the present RTL; the eight layout pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` pass both in one build, and `kfs_integrator`, `kfs_filterbank`, `kfs_pfb`, `kfs_stokes` and `kfs_sk` pass the reset check | `make netlist` |
+| Synthesized netlist in a top-level test, and reset from X | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, and the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build) pass one case against the model and the reset check; `kfs_integrator` and `kfs_filterbank` pass the reset check, and they, `kfs_ctrl` and `kfs_ingress` passed their cases in an earlier run on their present RTL (`kfs_ctrl` and `kfs_ingress` the reset check too) | `make netlist` |
 
 The `make targets`, `make synth` and `make timing` figures were measured on
 the RTL of commit 875a8ab, which is the RTL of this tree. `make targets` ran
@@ -140,7 +140,10 @@ cells an hour here and 60,000 cells need about 18 GB. Most pieces are at
 their RAM banks are macros rather than flops. Units that stay larger at 10
 (the FFT, PFB, Stokes, SK and DMA) only connect submodules, and those are
 laid out one by one, so every flop and gate of the design sits in some
-piece. `doc/layout.rst` lists the pieces with their cell counts and results.
+piece. A piece takes the parameters of its instances, so the FFT pieces carry
+the `LATENCY` that `kfs_fft` gives each lane stage, rotator frame and the
+cross-lane stage at 10. `doc/layout.rst` lists the pieces with their cell
+counts and results.
 
 ## Status
 
@@ -153,18 +156,18 @@ of the design.
 
 ## Known issues
 
-- Layout sign-off covers 11 of the 32 pieces of `PNR_PIECES`
-  (`doc/layout.rst`, Results and Not run). The rest have no layout yet,
-  among them `kfs_integrator`, `kfs_filterbank`, `kfs_separate`, five FFT
-  lane stages, the DMA rings and the Stokes, PFB memory and SK control
-  pieces, because one run took up to 2.5 hours on the shared development
-  machine, and both runs of `kfs_integrator` ended in detailed routing (the
-  first out of memory, the second stopped to free memory for other work). `kfs_ctrl` was laid out on the RTL before its
-  AXI_HALTED status bit.
-- No netlist of `kfs_top` exists, so no netlist test covers the whole block.
-  `kfs_fft` and `kfs_separate` (about 495,000 and 248,000 cells at 10) have
-  no netlist test, the netlist tests are zero-delay, and the `kfs_dma`
-  netlist was not tested again after the write response check.
+- Layout sign-off covers LAYOUT_DONE of the 35 pieces of `PNR_PIECES`
+  (`doc/layout.rst`, Results and Not run). LAYOUT_LEFT have no layout yet:
+  `kfs_integrator`, `kfs_filterbank`, `kfs_separate` at 13, the seven FFT
+  lane stages, the cross-lane stage, both DMA rings, `kfs_stokes_channel`
+  and `kfs_sk_control`LAYOUT_PFB. A run takes from 10 minutes for the
+  smallest piece to 2.5 hours on the shared development machine, and up to
+  five ran side by side. The lane stages with `STAGE` 4 and 6 passed in an
+  earlier run at the default `LATENCY`, which matches no instance, and are
+  not counted.
+- No netlist of `kfs_top` exists, so no netlist test covers the whole block
+  at once, and the netlist tests are zero-delay. The FFT pieces ran in two
+  builds, each with the other half of the FFT as RTL.
 - Record atomicity (every word of a published record written and answered
   OKAY, records in order from head) and the slot rule are proved unbounded
   for one ring at a time, in runs with at most seven records per ring and
