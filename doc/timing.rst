@@ -101,30 +101,34 @@ Slack is the worst setup slack with the margin applied, in picoseconds.
 Input and output are the worst slacks of the paths that start at an input or
 end at an output. Cells are counted after mapping, before the fanout trees.
 Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it,
-on the RTL of commit 875a8ab. ``kfs_fft`` was run on its own beside
-``make synth`` (51 minutes, 3.0 GB peak), and the other ten units by
-``syn/timing_all.sh`` two at a time (15 minutes, 1.1 GB peak), which then
-ran the check of paths between units on the figures of all eleven.
+on the RTL of this tree. The other nine units ran by ``syn/timing_all.sh``
+two at a time (15 minutes, 1.1 GB peak). ``kfs_fft`` and ``kfs_separate`` ran
+again after their busy outputs were added (``syn/timing_all.sh kfs_separate
+kfs_fft``, 97 minutes beside layout runs, 3.0 GB peak), and that run ended
+with the check of paths between units on the figures of all eleven. An
+earlier run of ``kfs_fft`` without the busy output gave 82.9 ps, on a path of
+the same kind, so the FFT's worst slack moves by some tens of picoseconds
+from one synthesis to the next.
 
 ==================  =======  =====  =======  =======  ==================================================================================
 Unit                Cells    Slack  Input    Output   Worst path
 ==================  =======  =====  =======  =======  ==================================================================================
 ``kfs_ingress``     26,769   179.5  179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         632,349  82.9   673.4    1,186.9  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
+``kfs_fft``         631,537  161.4  726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
 ``kfs_dma``         76,247   118.2  378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
 ``kfs_ctrl``        11,302   125.3  151.8    125.3    ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
 ``kfs_twiddle``     5,732    555.7  839.1    1,194.6  inside the coarse-fine product
 ``kfs_filterbank``  59,636   300.0  678.0    824.7    ``r3_ctx`` to ``u_pack.s1_low``
 ``kfs_pfb``         96,282   665.4  859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
-``kfs_separate``    33,814   409.8  409.8    1,188.8  ``fft_separate_frame`` to the held status register
+``kfs_separate``    33,799   408.0  408.0    1,174.3  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8  883.8    1,188.8  stage 1 registers to one partial product of stage 2
 ``kfs_sk``          127,737  234.4  445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
 ``kfs_integrator``  45,885   481.3  1,142.3  1,061.1  ``release_data_q`` to the header output
 ==================  =======  =====  =======  =======  ==================================================================================
 
 Every unit meets the margin, with no failing endpoint. The worst slack is
-that of ``kfs_fft``, inside the coarse-fine product of the twiddle
-generators of the lane rotator.
+that of ``kfs_stokes``, in its stage 2 partial products, followed by
+``kfs_dma`` and ``kfs_ctrl``.
 
 ``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
 ingest, on a path from the written-word count (``written_q``) through the
@@ -197,7 +201,7 @@ from ``kfs_ctrl`` through ``kfs_ingress`` back into ``kfs_ctrl`` (the commit
 match). The check follows them as described.
 
 The table gives the worst link of each group, from the same ``make timing``
-run as the unit rows above. All 67 links pass.
+run as the unit rows above. All 69 links pass.
 
 ============================================  =======  ==============================================================================================
 Links                                         Margin   Worst path

@@ -104,22 +104,24 @@ initial state on fixed seeds.
 | Top-level runs passing (72 scenarios and the reset probe, matched record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter with the model), 2^10 | all | 73 of 73 | `make coverage` |
 | On-chip SRAM, logical bits at full size | at most 44 Mbit | 43,815,040 bits | `make synth` |
 | Standard cells and cell area at full size, all units | reported | 1,570,905 cells, 213,407.3 um2 (macros 1,856,279.4 um2) | `make synth` |
-| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +82.9 ps (`kfs_fft`) to +665.4 ps, every unit | `make timing` |
-| Paths between units against their link budget | 0 or more | every one of 67 links, worst margin 467.9 ps | `make timing` |
+| Worst setup slack per unit at full size, slow corner, with a 20% margin | 0 or more | +112.8 ps (`kfs_stokes`) to +665.4 ps, every unit | `make timing` |
+| Paths between units against their link budget | 0 or more | every one of 69 links, worst margin 467.9 ps | `make timing` |
 | RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.4% branches, every cover point but the listed one | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Formal proofs | pass | every task: commit (unbounded), DMA write master with a free slave that may break AXI4, halt included (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding, with a reachability check that a publication is reached), DMA system (28 cycles) | `make formal` |
 | Layout, sign-off at both corners | every piece | 11 of 32 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle` and two FFT lane stages; the other pieces are not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, and the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build) pass one case against the model and the reset check; `kfs_integrator` and `kfs_filterbank` pass the reset check, and they, `kfs_ctrl` and `kfs_ingress` passed their cases in an earlier run on their present RTL (`kfs_ctrl` and `kfs_ingress` the reset check too) | `make netlist` |
 
-The `make targets`, `make synth` and `make timing` figures were measured on
-the RTL of commit 875a8ab, which is the RTL of this tree. `make targets` ran
-on commit 7b9c4ee, whose target script writes the expected interrupt file
-that the testbench requires, and took 31 minutes. `make synth` took 84
-minutes one unit at a time. `make timing` ran `kfs_fft` on its own beside
-`make synth` (51 minutes) and then the other units and the check of paths
-between units (15 minutes). The X-only figure is 80.06 dB before rounding,
-so it clears its line by less than 0.1 dB.
+Every figure in the table was measured on the RTL of this tree. `make targets`
+took 58 minutes and its largest process 3.3 GB. `make synth` ran every unit
+one at a time in 84 minutes, and `kfs_fft` and `kfs_separate` were
+synthesized and timed again after their busy outputs were added, as the notes
+on synthesis and timing say. The X-only figure is 80.06 dB before rounding,
+so it clears its line by less than 0.1 dB. The coverage, mutant and formal
+figures are from a rehearsal of `.ci/run` on a clean clone, in which every
+check passed except the formal task `reach1`, which ran past its former
+30-minute limit on the loaded machine. Run again with the present 60-minute
+limit, it passed in 30 minutes 22 seconds (`doc/formal.rst`).
 
 `doc/synthesis.rst` gives the bits, macros, cells and area per unit,
 `doc/timing.rst` the slack per unit and the check of paths between units,
