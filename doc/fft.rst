@@ -27,6 +27,8 @@ Port                      Direction  Meaning
 ``fft_separate_frame``    out        frame beat to the separation
 ``fft_separate_data``     out        lane l carries bin rev(8t+l) at cycle t
 ``fft_ctrl_overflow``     out        bit s pulses for one cycle when stage s saturates
+``fft_busy``              out        a frame is held, from the cycle after its last
+                                     input beat to its last output beat
 ========================  =========  ==========================================
 
 Here rev is the bit reversal of a LOG2_POINTS-bit number. Bits of

@@ -19,6 +19,8 @@ Port                       Direction  Meaning
 ``separate_stokes_frame``  out        frame beat to the Stokes unit
 ``separate_stokes_x``      out        X of four channels, channel 4c+i in element i
 ``separate_stokes_y``      out        Y of the same four channels
+``separate_busy``          out        a frame is read out, from the cycle after its last
+                                      input beat to its last read
 =========================  =========  ==================================================
 
 Input and output order
