@@ -80,6 +80,9 @@ limit is now 60 minutes. A task that reaches it still fails. Every other
 task of that rehearsal passed. The ``reach`` job run again on its own with
 the new limit, still beside layout runs, passed both tasks, ``reach0`` in
 22 minutes 8 seconds and ``reach1`` in 30 minutes 22 seconds (1.9 GB).
+``make formal`` on a clean clone of this tree, with only one layout run
+beside it, passed every task in 18 minutes 51 seconds with the four jobs side
+by side.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with

@@ -255,9 +255,10 @@ Results
 
 Each row is one run of ``syn/pnr.sh`` for the piece, as ``make pnr`` calls
 it, on the shared machine beside other jobs, with ``KFS_PNR_CORES`` at 6 for
-``kfs_ingress`` and at 2 to 4 for the others. Cells are standard cells after
-detailed placement and in the final database, slack is in picoseconds, and
-wall time is the flow alone, without the check. Every row passed
+``kfs_ingress`` and at 2 to 4 for the others, and up to five pieces side by
+side. Cells are standard cells after detailed placement and in the final
+database, slack is in picoseconds, and wall time is the flow alone, without
+the check. Every row passed
 ``syn/pnr_check.py``.
 
 .. list-table::
@@ -283,36 +284,6 @@ wall time is the flow alone, without the check. Every row passed
      - 2.3
      - 0
      - 8,776
-     - pass
-   * - ``kfs_ctrl:10``
-     - 14,799, 15,016
-     - 0
-     - 382.5
-     - 738.9
-     - 80.9
-     - 36.0
-     - 0
-     - 3,851
-     - pass
-   * - ``kfs_fft_sdf_stage:10:STAGE=6``
-     - 10,853, 10,940
-     - 0
-     - 797.8
-     - 1,346.0
-     - 83.5
-     - 37.9
-     - 0
-     - 6,095
-     - pass
-   * - ``kfs_fft_sdf_stage:10:STAGE=4``
-     - 11,852, 12,029
-     - 0
-     - 786.8
-     - 1,337.5
-     - 60.6
-     - 28.6
-     - 0
-     - 4,776
      - pass
    * - ``kfs_pfb_lane:10``
      - 10,070, 10,159
@@ -364,16 +335,6 @@ wall time is the flow alone, without the check. Every row passed
      - 0
      - 2,538
      - pass
-   * - ``kfs_fft_frame:10``
-     - 5,982, 6,124
-     - 0
-     - 828.9
-     - 948.5
-     - 80.9
-     - 35.8
-     - 0
-     - 3,480
-     - pass
    * - ``kfs_fft_lane_index:10``
      - 493, 525
      - 0
@@ -384,18 +345,140 @@ wall time is the flow alone, without the check. Every row passed
      - 0
      - 499
      - pass
+   * - ``kfs_ctrl:10``
+     - 15,525, 15,745
+     - 0
+     - 385.4
+     - 735.5
+     - 76.3
+     - 31.0
+     - 0
+     - 6,991
+     - pass
+   * - ``kfs_fft_frame:10``
+     - 5,985, 6,135
+     - 0
+     - 813.9
+     - 937.6
+     - 79.1
+     - 36.0
+     - 0
+     - 2,973
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=127``
+     - 282, 290
+     - 0
+     - 889.4
+     - 973.6
+     - 101.0
+     - 46.7
+     - 0
+     - 828
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=138``
+     - 282, 288
+     - 0
+     - 890.3
+     - 974.0
+     - 100.9
+     - 46.8
+     - 0
+     - 452
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=143``
+     - 282, 290
+     - 0
+     - 887.1
+     - 972.3
+     - 102.3
+     - 46.7
+     - 0
+     - 436
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=98``
+     - 284, 292
+     - 0
+     - 889.2
+     - 973.8
+     - 101.3
+     - 46.8
+     - 0
+     - 815
+     - pass
+   * - ``kfs_fft_rotator_index:10:PAIR=0``
+     - 87, 91
+     - 0
+     - 1,602.8
+     - 1,721.0
+     - 151.9
+     - 141.4
+     - 0
+     - 710
+     - pass
+   * - ``kfs_fft_rotator_index:10:PAIR=1``
+     - 55, 59
+     - 0
+     - 1,678.4
+     - 1,754.5
+     - 158.1
+     - 144.2
+     - 0
+     - 683
+     - pass
+   * - ``kfs_fft_rotator_index:10:PAIR=2``
+     - 29, 32
+     - 0
+     - 1,695.7
+     - 1,764.7
+     - 156.9
+     - 143.0
+     - 0
+     - 714
+     - pass
+   * - ``kfs_sk_channel:10``
+     - 8,452, 8,675
+     - 0
+     - 1,163.7
+     - 1,563.2
+     - 45.1
+     - 23.8
+     - 0
+     - 4,431
+     - pass
+   * - ``kfs_sk_schedule:10``
+     - 11,177, 11,373
+     - 0
+     - 492.7
+     - 1,164.3
+     - 77.9
+     - 33.4
+     - 0
+     - 4,892
+     - pass
+   * - ``kfs_stokes_frame:10``
+     - 2,152, 2,254
+     - 0
+     - 1,316.5
+     - 1,587.2
+     - 52.7
+     - 27.2
+     - 0
+     - 2,141
+     - pass
 
-The ``kfs_ctrl`` row is from the RTL before the write response check of the
-DMA, which added the AXI_HALTED status bit to it. Every other row is from the
-present RTL and constraint file. ``kfs_dma_axi_write`` was laid out again
-after the check and passed, and its earlier layout had also passed (9,554
-cells, setup 619.4 and 849.9 ps, hold 67.3 and 30.6 ps).
 
-``kfs_ctrl`` was laid out with ``KFS_PNR_CORES=3``. Its routed netlist leaves
-reset with every control output known in Icarus (``syn/netlist_xcheck``). An
-earlier layout on the RTL before the table access tag, with port delays from
-the clock port, also passed (15,441 cells, setup 354.0 and 726.4 ps, hold
-27.4 and 36.2 ps).
+Every row is from the RTL and constraint file of this tree. The rows of
+``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
+``kfs_twiddle``, ``kfs_sk_eval`` and ``kfs_fft_lane_index`` come from earlier
+runs on the same RTL of those pieces. ``kfs_ctrl`` and ``kfs_fft_frame`` were
+laid out again after their RTL changed (the AXI_HALTED status bit, and the
+busy output of the FFT). The routed ``kfs_ctrl`` netlist leaves reset with
+every control output known in Icarus (``syn/netlist_xcheck``).
+
+The four rotator frames differ only in ``LATENCY`` and come out within a few
+cells and picoseconds of each other. The lane stages with ``STAGE`` 4 and 6
+passed in an earlier run at the default ``LATENCY`` of 0 (12,029 and 10,940
+cells), which matches no instance, so those runs are not counted.
 
 ``kfs_fft_cmul`` was laid out while the port delays still counted from the
 clock port, and ``syn/pnr_check.py`` passed it then (setup 591.0 and
@@ -407,19 +490,19 @@ path runs from the ``data_in`` port into the first partial product register
 Not run
 -------
 
-These pieces of ``PNR_PIECES`` have no layout yet: ``kfs_filterbank``,
-``kfs_separate`` at 13, ``kfs_fft_sdf_stage`` with ``STAGE`` 0 to 3 and 5,
-``kfs_fft_cross``, ``kfs_fft_rotator_frame``, the three
-``kfs_fft_rotator_index`` pieces, both ``kfs_dma_ring`` pieces,
-``kfs_stokes_channel``, ``kfs_stokes_frame``, ``kfs_pfb_memory``,
-``kfs_sk_control``, ``kfs_sk_channel`` and ``kfs_sk_schedule``.
-``kfs_integrator`` has no finished layout either. Its latest run passed clock
-tree synthesis and global routing and was stopped in the first pass of
-detailed routing, at 11.7 GB, to free memory for other work, and an earlier
-run also ended in detailed routing.
-The runs take from 10 minutes for the smallest piece to 2.5 hours for
-``kfs_ingress`` on this machine beside other work, one large piece at a
-time, so the remaining pieces need several more sessions of layout. The
-42,000 to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0 of
-``kfs_dma`` at 13) must run alone, because ``kfs_ingress`` (34,000 cells)
-already peaked at 11.9 GB in detailed routing.
+These 16 pieces of ``PNR_PIECES`` have no layout yet: ``kfs_integrator``,
+``kfs_filterbank``, ``kfs_separate`` at 13, the seven ``kfs_fft_sdf_stage``
+pieces, ``kfs_fft_cross``, both ``kfs_dma_ring`` pieces,
+``kfs_stokes_channel``, ``kfs_sk_control`` and ``kfs_pfb_memory``. The run of
+``kfs_pfb_memory`` was stopped in the first optimization pass of detailed
+routing, at 9.4 GB, to free the machine, and does not count as an attempt.
+
+With up to five pieces side by side on the shared machine, the pieces of
+8,000 to 16,000 cells took 74 to 117 minutes each, so the remaining pieces
+need several more runs of that length. The earlier runs of
+``kfs_integrator`` ended in detailed routing, the first out of memory and
+the second stopped to free memory for other work, and neither counts as an
+attempt. The 42,000 to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0
+of ``kfs_dma`` at 13) must run alone, because ``kfs_ingress`` (34,000 cells)
+peaked at 11.9 GB in detailed routing, where ``kfs_ctrl`` (15,700 cells)
+peaked at 5.1 GB.

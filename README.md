@@ -109,7 +109,7 @@ initial state on fixed seeds.
 | RTL line and branch coverage, 2^10 suite | 90% | 98.9% lines, 97.4% branches, every cover point but the listed one | `make coverage` |
 | Planted faults caught | all but equivalents | 29 of 30, one equivalent waived | `make mutants` |
 | Formal proofs | pass | every task: commit (unbounded), DMA write master with a free slave that may break AXI4, halt included (unbounded), DMA slot rule and record atomicity per ring (unbounded at up to 7 records and 7 bursts outstanding, with a reachability check that a publication is reached), DMA system (28 cycles) | `make formal` |
-| Layout, sign-off at both corners | every piece | 11 of 32 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle` and two FFT lane stages; the other pieces are not laid out (see Known issues) | `make pnr` |
+| Layout, sign-off at both corners | every piece | 19 of 35 pieces pass at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl` (15,745 cells, setup +385.4/+735.5 ps, hold +76.3/+31.0 ps), `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces; the other 16 are not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, and the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build) pass one case against the model and the reset check; `kfs_integrator` and `kfs_filterbank` pass the reset check, and they, `kfs_ctrl` and `kfs_ingress` passed their cases in an earlier run on their present RTL (`kfs_ctrl` and `kfs_ingress` the reset check too) | `make netlist` |
 
 Every figure in the table was measured on the RTL of this tree. `make targets`
@@ -158,11 +158,12 @@ of the design.
 
 ## Known issues
 
-- Layout sign-off covers LAYOUT_DONE of the 35 pieces of `PNR_PIECES`
-  (`doc/layout.rst`, Results and Not run). LAYOUT_LEFT have no layout yet:
+- Layout sign-off covers 19 of the 35 pieces of `PNR_PIECES`
+  (`doc/layout.rst`, Results and Not run). The other 16 have no layout yet:
   `kfs_integrator`, `kfs_filterbank`, `kfs_separate` at 13, the seven FFT
-  lane stages, the cross-lane stage, both DMA rings, `kfs_stokes_channel`
-  and `kfs_sk_control`LAYOUT_PFB. A run takes from 10 minutes for the
+  lane stages, the cross-lane stage, both DMA rings, `kfs_stokes_channel`,
+  `kfs_sk_control` and `kfs_pfb_memory` (its run was stopped in detailed
+  routing to free the machine). A run takes from 10 minutes for the
   smallest piece to 2.5 hours on the shared development machine, and up to
   five ran side by side. The lane stages with `STAGE` 4 and 6 passed in an
   earlier run at the default `LATENCY`, which matches no instance, and are
@@ -185,5 +186,8 @@ of the design.
   taken as the later burst's response, and until a response is found
   illegal a record may be published before its last words are written. No
   AXI4 master with one ID can see this.
+- `make ci` aims at half an hour. A rehearsal of `.ci/run` beside layout
+  runs took 65 minutes, and `make formal` alone took 19 minutes on a lightly
+  loaded machine. A full run on an idle machine was not measured.
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
