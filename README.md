@@ -120,8 +120,9 @@ on synthesis and timing say. The X-only figure is 80.06 dB before rounding,
 so it clears its line by less than 0.1 dB. The coverage, mutant and formal
 figures are from a rehearsal of `.ci/run` on a clean clone, in which every
 check passed except the formal task `reach1`, which ran past its former
-30-minute limit on the loaded machine. Run again with the present 60-minute
-limit, it passed in 30 minutes 22 seconds (`doc/formal.rst`).
+30-minute limit on the loaded machine. With the present 60-minute limit,
+`make formal` on this tree passed every task in 19 minutes
+(`doc/formal.rst`).
 
 `doc/synthesis.rst` gives the bits, macros, cells and area per unit,
 `doc/timing.rst` the slack per unit and the check of paths between units,
