@@ -40,6 +40,11 @@ def write_stats(path, stats):
                 f.write('%s = %d\n' % (name, value))
 
 
+def write_irq(path, plan, sizes):
+    with open(path, 'w') as f:
+        f.write(''.join(line + '\n' for line in control.expected_irq(plan, sizes)))
+
+
 def main():
     parser = argparse.ArgumentParser(description='Writes the stimulus and expected records of one scenario.')
     parser.add_argument('name')
@@ -94,9 +99,7 @@ def main():
     with open(os.path.join(args.outdir, 'expected_diode.txt'), 'w') as f:
         f.write('until %d\n' % result.cycles)
         f.write(''.join('%d %d %d %d\n' % item for item in result.diode))
-    with open(os.path.join(args.outdir, 'expected_irq.txt'), 'w') as f:
-        f.write(''.join(line + '\n' for line in control.expected_irq(
-            result.plan, Sizes(case['log2_points']))))
+    write_irq(os.path.join(args.outdir, 'expected_irq.txt'), result.plan, Sizes(case['log2_points']))
     print('%s: %d cycles, ring 0 %d records, ring 1 %d records' % (
         args.name, result.cycles, len(result.records[0]), len(result.records[1])))
 

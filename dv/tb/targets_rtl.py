@@ -42,8 +42,7 @@ def write_case(outdir, build, seed):
     for name in ('pps.txt', 'expected_ring0.txt', 'expected_ring1.txt', 'expected_stats.txt',
                  'expected_diode.txt'):
         open(os.path.join(outdir, name), 'w').close()
-    with open(os.path.join(outdir, 'expected_irq.txt'), 'w') as f:
-        f.write(''.join(line + '\n' for line in control.expected_irq(plan, sizes)))
+    gen_case.write_irq(os.path.join(outdir, 'expected_irq.txt'), plan, sizes)
     with open(os.path.join(outdir, 'tb.cfg'), 'w') as f:
         f.write('log2_points=%d\ncycles=%d\nseed=%d\n' % (case['log2_points'], plan.cycles, seed))
         f.write('ring0_base=0\nring0_size=0\nring1_base=0\nring1_size=0\n')
