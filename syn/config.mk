@@ -44,3 +44,19 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
+
+# HOLD REPAIR
+# The flow repairs hold after clock tree synthesis and after global routing,
+# on estimated wires, and not after detailed routing. In kfs_sk_control the
+# fast-corner hold check of a RAM macro's write-data pin (50 ps in the
+# stand-in library) lost 5 ps to the routed wires and failed by 5.3 ps. The
+# pieces whose flops write RAM macros therefore repair hold to 10 ps. This is
+# a repair target, not a timing constraint: sign-off still checks hold at 0.
+# 10 ps stays under the 19 ps that a flop-to-flop path keeps without repair,
+# so shift registers get no hold buffers from it. kfs_ingress, which also
+# writes a macro, was laid out before this was set and met hold at +2.3 ps.
+KFS_HOLD_MARGIN_TOPS = kfs_sk_control kfs_pfb_memory kfs_integrator \
+                       kfs_filterbank kfs_separate kfs_dma_ring
+ifneq ($(filter $(KFS_TOP),$(KFS_HOLD_MARGIN_TOPS)),)
+export HOLD_SLACK_MARGIN ?= 10
+endif
