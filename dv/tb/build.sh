@@ -64,11 +64,18 @@ else
   design+=(${KFS_TB_NETLIST_FILES:-})
 
   # Bound checkers
+  # The table answer checker sits in rtl/common, out of the design list, and is
+  # added once for the unit checkers that instantiate it.
+  shared_checker=rtl/common/kfs_table_answer_checker.sv
   for unit in $units; do
     [[ " $netlist_units " == *" $unit "* ]] && continue
     checker=rtl/$unit/kfs_${unit}_checker.sv
     if [ -f "$checker" ]; then
       design+=("$checker")
+      if grep -q "kfs_table_answer_checker" "$checker" \
+          && ! printf '%s\n' "${design[@]}" | grep -qx "$shared_checker"; then
+        design+=("$shared_checker")
+      fi
       upper=${unit^^}
       if grep -q 'LOG2_POINTS' "$checker"; then
         defines+=("+define+KFS_CHECKER_${upper}_SIZED")

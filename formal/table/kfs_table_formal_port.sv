@@ -29,7 +29,6 @@ module kfs_table_formal_port
   kfs_table_req_t                   request_q;
   logic           [      AGE_W-1:0] age_q;
   logic           [      AGE_W-1:0] age;  // 0 in the request's first cycle
-  logic                             answered_q;  // this request has had its done
   logic                             taken_q;  // control took an answer in the cycle before
   logic                             taken_q2;
   logic                             follows_q;  // this request started two cycles after an answer
@@ -50,17 +49,15 @@ module kfs_table_formal_port
     if (!rst_n) begin
       valid_q    <= 1'b0;
       age_q      <= '0;
-      answered_q <= 1'b0;
       taken_q    <= 1'b0;
       taken_q2   <= 1'b0;
       follows_q  <= 1'b0;
       last_tag_q <= '0;
     end else begin
-      valid_q    <= table_req.valid;
-      age_q      <= table_req.valid ? age : '0;
-      answered_q <= table_req.valid && (answered_q || table_rsp.done);
-      taken_q    <= taken;
-      taken_q2   <= taken_q;
+      valid_q  <= table_req.valid;
+      age_q    <= table_req.valid ? age : '0;
+      taken_q  <= taken;
+      taken_q2 <= taken_q;
       if (request_start) begin
         last_tag_q <= table_req.tag;
         follows_q  <= taken_q2;
@@ -107,19 +104,30 @@ module kfs_table_formal_port
       if (table_rsp.done) begin
         answer_only_own_valid : assert (own);
         answer_tag : assert (table_rsp.tag == table_req.tag);
-        answer_once : assert (!answered_q);
-      end
-      if (own && !answered_q && (age >= AGE_W'(BOUND))) begin
-        answer_in_bound : assert (table_rsp.done);
       end
     end
   end
+
+  // ANSWER BOUND
+  // The unit checkers instantiate the same module for simulation.
+  logic answer_at_bound;
+
+  kfs_table_answer_checker #(
+      .TABLE_ID    (TABLE_ID),
+      .ANSWER_BOUND(BOUND)
+  ) u_answer_checker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_req      (table_req),
+      .table_rsp      (table_rsp),
+      .answer_at_bound(answer_at_bound)
+  );
 
 `ifdef TABLE_FORMAL_COVER
   // REACHABILITY
   always_comb begin
     if (rst_n && !first_cycle) begin
-      cover_answer_at_bound : cover (table_rsp.done && own && (age == AGE_W'(BOUND)));
+      cover_answer_at_bound : cover (answer_at_bound);
       cover_read : cover (table_rsp.done && own && !table_req.write && !table_rsp.error);
       if (WRITABLE) begin
         cover_write : cover (table_rsp.done && own && table_req.write && !table_rsp.error);

@@ -73,42 +73,22 @@ module kfs_pfb_checker
   ));
 
   // TABLE ANSWER BOUND
-  // The formal table job proves these for every state of the unit.
+  // The formal table job proves the same module for every state of the unit.
   localparam int unsigned ANSWER_BOUND = 4;  // latest done, cycles after the first request cycle
-  localparam int unsigned AGE_W = $clog2(ANSWER_BOUND + 2);
 
-  logic             request_q;  // request valid in the cycle before
-  logic [AGE_W-1:0] age_q;
-  logic [AGE_W-1:0] age;  // 0 in the first request cycle, held at ANSWER_BOUND + 1
-  logic             answered_q;  // the request on the port has had its done
-  logic             own_request;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the testbench cover module
-  logic             answer_at_bound;
+  logic answer_at_bound;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign own_request = table_req.valid && table_req.table_id == TABLE_PFB_COEF;
-  assign age = !request_q ? '0 : (age_q > AGE_W'(ANSWER_BOUND)) ? age_q : age_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_q  <= 1'b0;
-      age_q      <= '0;
-      answered_q <= 1'b0;
-    end else begin
-      request_q  <= table_req.valid;
-      age_q      <= table_req.valid ? age : '0;
-      answered_q <= table_req.valid && (answered_q || table_rsp.done);
-    end
-  end
-
-  a_answer_once :
-  assert property (@(posedge clk) disable iff (!rst_n) table_rsp.done |-> !answered_q);
-
-  a_answer_in_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      own_request && !answered_q && age >= AGE_W'(ANSWER_BOUND) |-> table_rsp.done);
-
-  // Bound case for the cover point in the testbench
-  assign answer_at_bound = table_rsp.done && own_request && age == AGE_W'(ANSWER_BOUND);
+  kfs_table_answer_checker #(
+      .TABLE_ID    (TABLE_PFB_COEF),
+      .ANSWER_BOUND(ANSWER_BOUND)
+  ) u_answer_checker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_req      (table_req),
+      .table_rsp      (table_rsp),
+      .answer_at_bound(answer_at_bound)
+  );
 
 endmodule

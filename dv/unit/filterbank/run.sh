@@ -16,7 +16,7 @@ for log2_points in ${SIZES:-10 11}; do
     -GLOG2_POINTS="${log2_points}" rtl/common/kfs_pkg.sv rtl/common/kfs_macro_pkg.sv rtl/common/kfs_ram_sp.sv \
     rtl/common/kfs_ram_read_mux.sv \
     rtl/filterbank/kfs_filterbank_table.sv rtl/filterbank/kfs_filterbank_pack.sv \
-    rtl/filterbank/kfs_filterbank.sv rtl/filterbank/kfs_filterbank_checker.sv \
+    rtl/filterbank/kfs_filterbank.sv rtl/filterbank/kfs_filterbank_checker.sv rtl/common/kfs_table_answer_checker.sv \
     dv/unit/filterbank/tb_filterbank.sv >"${work}/build.log" 2>&1 \
     || { cat "${work}/build.log"; exit 1; }
   if ! "${work}/obj/Vtb_filterbank" +verilator+rand+reset+2 +verilator+seed+"${log2_points}" ${COVERAGE_DIR:++verilator+coverage+file+$COVERAGE_DIR/filterbank_${log2_points}.dat} \

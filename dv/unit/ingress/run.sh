@@ -21,7 +21,7 @@ for size in $sizes; do
     "$root/rtl/ingress/kfs_ingress_sine_table.sv" "$root/rtl/ingress/kfs_ingress_source.sv" \
     "$root/rtl/ingress/kfs_ingress_diode.sv" "$root/rtl/ingress/kfs_ingress_pattern.sv" \
     "$root/rtl/ingress/kfs_ingress_histogram.sv" "$root/rtl/ingress/kfs_ingress.sv" \
-    "$root/rtl/ingress/kfs_ingress_checker.sv" \
+    "$root/rtl/ingress/kfs_ingress_checker.sv" "$root/rtl/common/kfs_table_answer_checker.sv" \
     "$root/dv/unit/ingress/tb_ingress.sv" >"$build/build.log" 2>&1 || {
     cat "$build/build.log"
     exit 1

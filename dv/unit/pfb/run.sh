@@ -18,7 +18,7 @@ for size in $sizes; do
     "$root/dv/unit/pfb/shared.vlt" -GLOG2_POINTS="$size" --top-module tb_pfb -Mdir "$build/obj" \
     "$root/rtl/common/kfs_pkg.sv" $common "$root/rtl/common/kfs_ram_sp.sv" "$root/rtl/common/kfs_ram_read_mux.sv" \
     "$root/rtl/pfb/kfs_pfb_memory.sv" "$root/rtl/pfb/kfs_pfb_lane.sv" \
-    "$root/rtl/pfb/kfs_pfb.sv" "$root/rtl/pfb/kfs_pfb_checker.sv" \
+    "$root/rtl/pfb/kfs_pfb.sv" "$root/rtl/pfb/kfs_pfb_checker.sv" "$root/rtl/common/kfs_table_answer_checker.sv" \
     "$root/dv/unit/pfb/tb_pfb.sv" >"$build/build.log" 2>&1 || {
     cat "$build/build.log"
     exit 1
