@@ -297,7 +297,7 @@ Most hits of ``pfb_coef_answer_at_bound`` come from ``coef_readback``, one
 for each of its coefficient reads while stopped. The filterbank
 point covers any answer rather than one at its bound of r+8, because r+8
 needs a datapath gain read in both waiting cycles of a write, and the chain's
-gain reads never fall that way.
+gain reads never fall that way. The filterbank unit test reaches r+7.
 
 Mutants
 -------

@@ -107,6 +107,13 @@ whose first beat has left, ``abort`` is asserted for one cycle with
 ``valid`` low, 25 cycles after the first cycle without input valid, and no
 beat of that record follows. Otherwise nothing of the record leaves.
 
+The next frame after a broken one must start 25 cycles or more after the
+first cycle without input valid. The abort is not tied to the broken record,
+so an earlier frame can open a record that the abort then cuts, or, after a
+long broken spectrum, start a record before the broken one has ended. The SK
+unit never breaks a frame, because the chain stops only between spectra and
+both units share the reset, and the checker asserts the rule.
+
 Header
 ------
 

@@ -744,8 +744,11 @@ cycles. ``formal/table/kfs_table_formal_pfb.sv``,
 the whole unit at LOG2_POINTS 10 with every input free (sample and frame
 streams, run control, ``cfg``, ``live`` and the test source settings), so the
 unit may be running, stopping, counting a histogram program or sending a
-record in any cycle of an access. The request environment and the properties
-are shared in ``kfs_table_formal_port.sv``.
+record in any cycle of an access. The request environment and the tag
+properties are shared in ``kfs_table_formal_port.sv``. The answer bound and
+the single answer are checked by ``rtl/common/kfs_table_answer_checker.sv``,
+which the port harness and the three unit checkers instantiate alike, so the
+proof and the simulation run the same two assertions.
 
 We count cycles from r, the first cycle in which the request is valid
 (cycle a+1 of the APB access a). The bound of each unit is the last cycle
@@ -796,19 +799,23 @@ does not cover them.
 ==========================  =================================================  ============================
 Formal property             Rule                                               SVA twin
 ==========================  =================================================  ============================
-``answer_in_bound``         a request with the unit's table id has its done    ``a_answer_in_bound``
+``a_answer_in_bound``       a request with the unit's table id has its done    the same assertion
                             by the unit's bound
 ``answer_only_own_valid``   done only in a cycle with a valid request for the  ``a_done_own_table``,
                             unit's own table id                                ``a_done_answers_own_request``
 ``answer_tag``              done carries the tag of the request on the port    ``a_done_tag_current``
-``answer_once``             at most one done per request                       ``a_answer_once``
+``a_answer_once``           at most one done per request                       the same assertion
 ==========================  =================================================  ============================
 
-The twins are in the unit checkers (``rtl/pfb/kfs_pfb_checker.sv``,
-``rtl/filterbank/kfs_filterbank_checker.sv`` and
-``rtl/ingress/kfs_ingress_checker.sv``). The filterbank unit test reaches
-answers in r+6 at most, so its twin of the r+8 bound is shown to fire only
-with the bound lowered to r+5.
+The twins of the tag properties are in the unit checkers
+(``rtl/pfb/kfs_pfb_checker.sv``, ``rtl/filterbank/kfs_filterbank_checker.sv``
+and ``rtl/ingress/kfs_ingress_checker.sv``). The shared module writes each of
+its rules as a clocked assertion of one expression, because Yosys reads no
+implication. The filterbank unit test reaches writes answered in r+7 and
+fails if none is. An answer in r+8 needs a frame that starts a few cycles
+after a broken one, which the input rule of the Filterbank note (Records)
+excludes, so only this job, whose inputs are free, reaches it. With the bound
+lowered to r+6 in a scratch copy, the unit test fails on ``a_answer_in_bound``.
 
 Because every answer comes while its request is valid, by r+8, and
 control waits for it until r+63, no answer of these units arrives after its
@@ -828,12 +835,12 @@ Checks that the proofs can fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With the harness bound set to one cycle less than the worst case (r+3, r+7
-and r+3), each proof task fails ``answer_in_bound``: the PFB on a read
+and r+3), each proof task fails ``a_answer_in_bound``: the PFB on a read
 answered in r+4, the histogram on its first request, and the filterbank on a
 write whose read and write each wait behind a datapath gain read. We ran two
 further trials with the environment weakened and kept neither. Without the
 drop after a taken answer, the filterbank answers the same request a second
-time (``answer_once``), which is why its note asks control to drop the
+time (``a_answer_once``), which is why its note asks control to drop the
 request in the cycle after done. With a request withdrawn before its answer,
 all three units answer after it has gone (``answer_only_own_valid``).
 Control withdraws a request early only at a reset, which resets the units
@@ -850,8 +857,8 @@ Run time
 The times in the jobs table are from ``nice -n 10 sby -f -j 1`` of this job
 alone on the development machine at a load average of about 10. The whole
 job took 7 seconds and 130 MB. The answer logic depends on little of each
-unit, so the model keeps 92 flops for the PFB, 306 for the filterbank and
-85 for the ingress, harness included. The RAMs, the datapaths and the
+unit, so the model keeps 99 flops for the PFB, 314 for the filterbank and
+92 for the ingress, harness included. The RAMs, the datapaths and the
 histogram program fall outside it, and only the filterbank's gain-read
 schedule, which must never read the table RAM in two cycles running, takes
 part in its proof.

@@ -9,6 +9,7 @@ module kfs_filterbank_checker
     input logic             gain_read,
     input logic             table_ram_en,
     /* verilator lint_off UNUSEDSIGNAL */  // only the handshake fields are checked
+    input kfs_frame_t       sk_filterbank_frame,
     input kfs_table_req_t   table_req,
     input kfs_table_rsp_t   table_rsp,
     input kfs_record_ctrl_t filterbank_dma_ctrl
@@ -42,37 +43,22 @@ module kfs_filterbank_checker
   assert property (@(posedge clk) disable iff (!rst_n) table_rsp.error |-> table_rsp.done);
 
   // TABLE ANSWER BOUND
-  // The formal table job proves these for every state of the unit.
+  // The formal table job proves the same module for every state of the unit.
   localparam int unsigned ANSWER_BOUND = 8;  // latest done, cycles after the first request cycle
-  localparam int unsigned AGE_W = $clog2(ANSWER_BOUND + 2);
 
-  logic             request_q;  // request valid in the cycle before
-  logic [AGE_W-1:0] age_q;
-  logic [AGE_W-1:0] age;  // 0 in the first request cycle, held at ANSWER_BOUND + 1
-  logic             answered_q;  // the request on the port has had its done
-  logic             own_request;
-
-  assign own_request = table_req.valid && table_req.table_id == TABLE_FB_GAIN;
-  assign age = !request_q ? '0 : (age_q > AGE_W'(ANSWER_BOUND)) ? age_q : age_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_q  <= 1'b0;
-      age_q      <= '0;
-      answered_q <= 1'b0;
-    end else begin
-      request_q  <= table_req.valid;
-      age_q      <= table_req.valid ? age : '0;
-      answered_q <= table_req.valid && (answered_q || table_rsp.done);
-    end
-  end
-
-  a_answer_once :
-  assert property (@(posedge clk) disable iff (!rst_n) table_rsp.done |-> !answered_q);
-
-  a_answer_in_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      own_request && !answered_q && age >= AGE_W'(ANSWER_BOUND) |-> table_rsp.done);
+  // The gain table has no cover point at its bound.
+  /* verilator lint_off PINCONNECTEMPTY */
+  kfs_table_answer_checker #(
+      .TABLE_ID    (TABLE_FB_GAIN),
+      .ANSWER_BOUND(ANSWER_BOUND)
+  ) u_answer_checker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_req      (table_req),
+      .table_rsp      (table_rsp),
+      .answer_at_bound()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // RECORD STREAM
   logic record_open_q;
@@ -99,6 +85,41 @@ module kfs_filterbank_checker
   a_abort_when_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       filterbank_dma_ctrl.abort |-> (record_open_q && !filterbank_dma_ctrl.valid));
+
+  // INPUT RULE
+  // After a broken frame the next frame starts no earlier than the abort, so
+  // the abort never falls inside the next record.
+  localparam int unsigned BREAK_GAP = 25;  // cycles from the first cycle without valid
+  localparam int unsigned GAP_W = $clog2(BREAK_GAP + 1);
+
+  logic             input_open_q;
+  logic             input_break;
+  logic [GAP_W-1:0] since_break_q;  // held at BREAK_GAP
+
+  assign input_break = input_open_q && !sk_filterbank_frame.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_open_q  <= 1'b0;
+      since_break_q <= GAP_W'(BREAK_GAP);
+    end else begin
+      if (!sk_filterbank_frame.valid || sk_filterbank_frame.frame_end) begin
+        input_open_q <= 1'b0;
+      end else if (sk_filterbank_frame.frame_start) begin
+        input_open_q <= 1'b1;
+      end
+      if (input_break) begin
+        since_break_q <= GAP_W'(1);
+      end else if (since_break_q < GAP_W'(BREAK_GAP)) begin
+        since_break_q <= since_break_q + 1'b1;
+      end
+    end
+  end
+
+  a_break_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sk_filterbank_frame.valid && sk_filterbank_frame.frame_start)
+      |-> since_break_q == GAP_W'(BREAK_GAP));
 
   /* verilator lint_on SYNCASYNCNET */
 

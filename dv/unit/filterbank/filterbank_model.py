@@ -17,6 +17,7 @@ FRAME_W = 151
 OP_W = 1 + 1 + 2 + 20 + 32
 CFG_W = 1 + 3 + 9 + 2 + 5
 ABORT_LATENCY = 25  # cycles from the first cycle without valid to abort
+BREAK_GAP = ABORT_LATENCY  # earliest frame start after a broken frame, in the same count
 
 HEADER_FIELDS = [("block_word", 512), ("reserved_15", 32), ("reserved_14", 32),
                  ("masked_channels", 32), ("spectra", 32), ("blanked_blocks", 32),
@@ -110,17 +111,21 @@ class Scenario:
                 "time_sum": int(self.rng.integers(0, 512)), "bits": int(self.rng.integers(0, 4)),
                 "shift": int(self.rng.integers(0, 32))}
 
-    def idle(self, cycles, ops=(), first_op=64):
-        """Valid low for a number of cycles, with table operations spaced out."""
+    def idle(self, cycles, ops=(), first_op=64, placed=None):
+        """Valid low for a number of cycles, with table operations spaced out or placed by cycle."""
         ops = list(ops)
+        placed = dict(placed or {})
         for c in range(cycles):
             op = None
             # the unit counts as running until its pipeline has drained
             if ops and c >= first_op and (c - first_op) % 8 == 0:
                 op = ops.pop(0)
                 self.expect_op(op, running=False)
+            elif c in placed:
+                op = placed.pop(c)
+                self.expect_op(op, running=False)
             self.line(op=op)
-        assert not ops, "idle period too short for its table operations"
+        assert not ops and not placed, "idle period too short for its table operations"
 
     def expect_op(self, op, running):
         if op["table_id"] != TABLE_FB_GAIN:
@@ -161,9 +166,15 @@ class Scenario:
         if self.counts and self.counts[-1] != 0:
             self.counts.append(0)
 
-    def run(self, segments, break_at=None, reset_at=None):
-        """segments: list of (count, cfg, frames) where frames is a list of (values, masks)."""
+    def run(self, segments, break_at=None, reset_at=None, placed=None):
+        """segments: list of (count, cfg, frames, ops) where frames is a list of (values, masks).
+
+        placed maps (segment, frame, cycle) to a table operation started on that beat.
+        """
+        placed = dict(placed or {})
         for seg_index, (count, cfg, frames, ops) in enumerate(segments):
+            # which enable a request sees on the restart beat itself is not specified
+            assert (seg_index, 0, 0) not in placed or self.loaded_enable == cfg["enable"]
             self.loaded_enable = cfg["enable"]
             self.counts.append(count)
             c, s, code, bits, shift = effective(cfg)
@@ -191,6 +202,9 @@ class Scenario:
                     if frame_ops and t >= 10 and t % 10 == 0:
                         op = frame_ops.pop(0)
                         self.expect_op(op, running=True)
+                    elif (seg_index, f_index, t) in placed:
+                        op = placed.pop((seg_index, f_index, t))
+                        self.expect_op(op, running=True)
                     power = 0
                     for i in reversed(range(4)):
                         power = (power << 17) | int(values[4 * t + i])
@@ -206,6 +220,7 @@ class Scenario:
                     self.line(frame=frame, power=power, cfg=shown, op=op)
                 assert not frame_ops
                 if broken:
+                    assert not placed
                     if reset_at is not None:
                         assert len(group) != s - 1, "reset only outside a record's last spectrum"
                         self.reset(3)
@@ -218,6 +233,7 @@ class Scenario:
                         self.records.append(self.make_record(group, cfg, int(made == 0)))
                     made += 1
                     group = []
+        assert not placed, "table operations placed outside the run"
 
     def make_record(self, group, cfg, restart):
         c, s, code, bits, shift = effective(cfg)
@@ -268,6 +284,86 @@ def random_frames(scenario, count, kind, mask_rate, top=I_MAX):
         masks = rng.random(scenario.channels) < mask_rate
         frames.append((values, masks))
     return frames
+
+
+def table_race(sc, kind, write, count, lead, c=0, c_next=0, broken=1, gap=1):
+    """One table request placed against the datapath's gain reads around a restart.
+
+    "reset", "idle" and "commit" start the request lead cycles before an enabled
+    spectrum, with enable 0 loaded by a reset, enable 1 loaded by the run before,
+    or enable 0 loaded while running. "disable" and "break" follow an enabled
+    spectrum with a disabled one and start the request lead cycles into it, while
+    the record still reads its last gains. In "disable" the disabled spectrum is
+    whole. In "break" it loses valid after `broken` beats, and an enabled run at
+    C = 2^c_next starts `gap` cycles later, no earlier than the input rule
+    allows. Returns the next free config count.
+    """
+    rng = sc.rng
+    enabled = {"enable": 1, "channel_log2": c, "time_sum": 1, "bits": 0, "shift": 2}
+    disabled = dict(enabled, enable=0)
+    following = dict(enabled, channel_log2=c_next)
+
+    # Entries whose word no record reads near the request, so each record sees
+    # one value whatever the order of the write and the datapath read.
+    entries = np.arange(sc.channels)
+    outputs = sc.channels >> c
+    if kind in ("disable", "break"):
+        safe = (entries < outputs - 16) | (entries >= outputs)
+        if kind == "break":
+            outputs_next = sc.channels >> c_next
+            safe &= (entries >= outputs_next) | ((entries >= outputs_next // 2) & (outputs_next >= 64))
+    else:
+        safe = (entries >= outputs) | ((entries >= outputs // 2) & (outputs >= 64))
+    if write:
+        index = int(rng.choice(entries[safe]))
+        op = sc.write_op(index, int(rng.integers(0, 16)), int(rng.integers(-20, 21)))
+    else:
+        index = int(rng.integers(0, sc.channels))
+        op = sc.read_op(index)
+
+    def frames():
+        return random_frames(sc, 1, "small", 0.1, 100)
+
+    # a read at either parity while a spectrum streams
+    running_read = {(0, 0, int(rng.integers(20, sc.cycles - 20))):
+                    sc.read_op(int(rng.integers(0, sc.channels)))}
+
+    if kind in ("disable", "break"):
+        placed = dict(running_read)
+        cut = broken if kind == "break" else None
+        if cut is None or lead < cut:
+            placed[(1, 0, lead)] = op
+        sc.run([(count, enabled, frames(), []), (count + 1, disabled, frames(), [])],
+               break_at=cut, placed=placed)
+        count += 2
+        if kind == "break":
+            assert 0 < lead < broken + gap and gap >= BREAK_GAP
+            sc.idle(gap, placed={lead - broken: op} if lead >= broken else None)
+            sc.run([(count, following, frames(), [])])
+            count += 1
+    elif kind == "commit":
+        sc.run([(count, disabled, frames(), []), (count + 1, enabled, frames(), [])],
+               placed={(0, 0, sc.cycles - lead): op, (1, 0, 20): sc.read_op(index)})
+        count += 2
+    else:
+        if kind == "reset":
+            sc.reset(3)
+            gap = lead + int(rng.integers(0, 4))
+        else:
+            gap = 64 + lead + int(rng.integers(0, 4))
+        placed = dict(running_read)
+        if lead == 0:
+            # on the restart beat, refused under either enable
+            assert kind == "idle"
+            placed[(0, 0, 0)] = op
+            sc.idle(gap)
+        else:
+            sc.idle(gap, placed={gap - lead: op})
+        sc.run([(count, enabled, frames(), [])], placed=placed)
+        count += 1
+
+    sc.idle(80, placed={60: sc.read_op(index)})
+    return count
 
 
 def generate(args):
@@ -332,6 +428,28 @@ def generate(args):
     sc.run([(15, cfg(1, 0, 3, 0, 4), random_frames(sc, 4, "small", 0.1, 100), [])], reset_at=70)
     sc.idle(120, [sc.read_op(7), sc.write_op(7, 2, 3), sc.read_op(7)], first_op=0)
     sc.run([(16, cfg(1, 0, 1, 1, 4), random_frames(sc, 2, "small", 0.1, 100), [])])
+    sc.idle(50)
+
+    # run 7: table requests against the datapath's gain reads around a restart
+    count = 17
+    for kind in ("reset", "idle", "commit"):
+        for lead in range(0 if kind == "idle" else 1, 7):
+            count = table_race(sc, kind, True, count, lead)
+    for c in (0, 1):
+        for lead in range(1, 9):
+            count = table_race(sc, "disable", True, count, lead, c)
+        for broken in range(1, 4):
+            for lead in sorted({1, broken, broken + 1, broken + BREAK_GAP - 1}):
+                count = table_race(sc, "break", True, count, lead, c, 0, broken, BREAK_GAP)
+    kinds = ("reset", "idle", "commit", "disable", "break", "break")
+    for _ in range(40):
+        kind = kinds[int(rng.integers(0, len(kinds)))]
+        broken = int(rng.integers(1, 4))
+        gap = BREAK_GAP + int(rng.integers(0, 3))
+        lead = int(rng.integers(1, broken + gap)) if kind == "break" else int(rng.integers(1, 17))
+        count = table_race(sc, kind, bool(rng.random() < 0.8), count, lead,
+                           int(rng.choice([0, 0, 1, 1, 2, 3, 6])), int(rng.choice([0, 0, 0, 1, 2])),
+                           broken, gap)
     sc.idle(50)
 
     with open(args.vectors, "w") as handle:

@@ -21,10 +21,20 @@ module tb_filterbank;
     kfs_power_channels_t      power;
   } vector_t;
 
-  localparam int unsigned MAX_VECTORS = 1 << 18;
+  localparam int unsigned MAX_VECTORS = 1 << 19;
   localparam int unsigned DRAIN_CYCLES = 200;
   localparam int unsigned TABLE_TIMEOUT = 64;
   localparam int unsigned FOREIGN_WAIT = 16;
+  localparam int unsigned ANSWER_BOUND = 8;  // latest done, in cycles after the first request cycle
+  localparam int unsigned READ_ANSWER = 5;
+  localparam int unsigned WRITE_ANSWER = 6;
+
+  typedef enum int unsigned {
+    ANSWER_REFUSED,
+    ANSWER_READ,
+    ANSWER_WRITE,
+    ANSWER_KINDS
+  } answer_kind_e;
 
   // CLOCK AND RESET
   logic clk;
@@ -81,6 +91,12 @@ module tb_filterbank;
   string                            vector_path;
   string                            output_path;
 
+  // ANSWER AGES
+  typedef int unsigned age_count_t[ANSWER_BOUND+1];
+  age_count_t   answer_count  [ANSWER_KINDS];
+  int unsigned  answer_errors;
+  answer_kind_e answer_kind;
+
   initial begin
     if (!$value$plusargs("vectors=%s", vector_path)) $fatal(1, "no +vectors");
     if (!$value$plusargs("count=%d", vector_count)) $fatal(1, "no +count");
@@ -100,6 +116,8 @@ module tb_filterbank;
     op_closing = 1'b0;
     op_sequence = 0;
     op_age = 0;
+    answer_count = '{default: '{default: 0}};
+    answer_errors = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -134,8 +152,23 @@ module tb_filterbank;
       end else if (op_active) begin
         op_age++;
         if (table_rsp.done) begin
-          $fwrite(output_file, "T %0d %0d %x\n", op_sequence, table_rsp.error, table_rsp.rdata);
+          $fwrite(output_file, "T %0d %0d %x %0d\n", op_sequence, table_rsp.error, table_rsp.rdata,
+                  op_age);
           if (table_rsp.tag !== table_req.tag) $fatal(1, "table answer with another tag");
+
+          // answer age by kind
+          answer_kind = table_rsp.error ? ANSWER_REFUSED : table_req.write ? ANSWER_WRITE : ANSWER_READ;
+          if (op_foreign || op_age > ANSWER_BOUND
+              || (answer_kind == ANSWER_REFUSED && op_age != 1)
+              || (answer_kind == ANSWER_READ && (op_age < READ_ANSWER || op_age > READ_ANSWER + 1))
+              || (answer_kind == ANSWER_WRITE && op_age < WRITE_ANSWER)) begin
+            $display("FAIL: table op %0d (%s) answered in r+%0d", op_sequence, answer_kind.name(),
+                     op_age);
+            answer_errors++;
+          end else begin
+            answer_count[answer_kind][op_age]++;
+          end
+
           op_closing = 1'b1;
           op_sequence++;
         end else if (op_foreign && op_age == FOREIGN_WAIT) begin
@@ -181,6 +214,25 @@ module tb_filterbank;
 
     $fwrite(output_file, "E %0d %0d\n", filterbank_busy, filterbank_dma_ctrl.valid);
     $fclose(output_file);
+
+    // ANSWER AGES
+    for (int kind = 0; kind < ANSWER_KINDS; kind++) begin
+      answer_kind = answer_kind_e'(kind);
+      $write("table answers %-14s", answer_kind.name());
+      for (int age = 1; age <= ANSWER_BOUND; age++) begin
+        $write(" r+%0d:%0d", age, answer_count[kind][age]);
+      end
+      $write("\n");
+    end
+    // Only a write that waits behind the datapath's gain reads is answered in
+    // r+7, so fail when the stimulus no longer reaches it. An answer in r+8 needs
+    // a frame that starts a few cycles after a broken one, which the input rule
+    // of the unit excludes, so only the formal table job reaches it.
+    if (answer_count[ANSWER_WRITE][WRITE_ANSWER+1] == 0) begin
+      $display("FAIL: no write answered in r+%0d", WRITE_ANSWER + 1);
+      answer_errors++;
+    end
+    if (answer_errors != 0) $fatal(1, "%0d table answer errors", answer_errors);
     $finish;
   end
 
