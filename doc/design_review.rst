@@ -292,6 +292,29 @@ Later findings
        FFT and separation checkers (``fft_unit``, ``separate_unit``).
        Scenario ``start_held_four`` (held START after a four-spectrum run,
        with new settings, start cycle and STATUS checked against the model).
+   * - An ARM accepted after a start but before the start's count had
+       reached every unit loaded the armed values into ``cfg`` while units
+       were still to load it under the start's count. A START, then an ARM
+       for A = 40 with a new Stokes shift 40 cycles after spectrum 0 began,
+       gave spectra 3 to 39 the armed shift in records that claim the
+       start's count. A STOP that left the start's spectra in flight, then
+       an ARM for the next run, did the same.
+     - serious
+     - STATUS.START_LOADING is set by the start pulse and clears when the
+       filterbank count has moved from its value at the start, or when the
+       chain is idle and the ingress count has moved. An ARM in the start
+       pulse cycle or while the flag is set is refused with PSLVERR and
+       changes nothing. A review of the first form of the rule, which
+       waited for the start's own count, showed that a commit armed while
+       stopped and taken in the PFB warm-up left the flag set for good,
+       because the filterbank never sees that count.
+     - Control unit case ``test_start_loading`` (``ctrl_unit``), with ARMs
+       after START, START_PPS and a held START, in the pulse cycle, in the
+       clear cycle and the cycle after, a short run, a commit taken in the
+       warm-up and a reset. Formal job
+       ``ctrl`` (``loading_rule``, ``arm_never_while_loading``,
+       ``bank_held_while_loading``) and the checker twins. Top-level cases
+       ``arm_after_start`` and ``arm_after_short_run``.
 
 Review of the single-port reorder buffer
 ----------------------------------------
@@ -470,3 +493,15 @@ WLAST, because responses on one AXI ID carry no name.
      - Published plus dropped equals records sent in every DMA unit case,
        the drop pulse cycle of records refused after a halt, and the
        top-level drop counters against the model.
+   * - A filterbank frame broken after a few beats and followed within
+       about seven cycles by a new enabled run: the abort, 25 cycles after
+       the break, fell inside the new run's record (or, after a long broken
+       spectrum, the new record started before the old one ended).
+     - minor
+     - The abort is not tied to the broken record, and the SK unit never
+       breaks a frame, so the Filterbank note (Records) states an input
+       rule: the next frame starts 25 cycles or more after the first cycle
+       without input valid. The checker asserts it (``a_break_gap``).
+     - Filterbank unit test, broken spectra followed by a run 25 to 27
+       cycles later at 8 bits. A scratch copy with the gap at 5 fires
+       ``a_break_gap``.

@@ -176,6 +176,7 @@ Bit   Name          Action
                     PPS_PERIOD is 0
 2     STOP          stop the run and cancel a start that is waiting; never refused
 3     ARM           arm a commit at COMMIT_SPECTRUM; refused while a commit is pending
+                    or START_LOADING is set, and in the start pulse cycle
 8     STATS_CLEAR   clear every statistics counter; may be combined with one command
 ====  ============  ==================================================================
 
@@ -199,6 +200,7 @@ Bit   Name                Meaning
 9     PPS_LOCKED          the PPS checker accepts edges
 10    AXI_HALTED          the DMA halted on a write response that breaks AXI4; set from the
                           cycle after that response's handshake, cleared only by reset
+11    START_LOADING       the start's parameter set has not reached the filterbank yet
 ====  ==================  =====================================================================
 
 STATUS is 0 after reset.
@@ -552,6 +554,36 @@ While COMMIT_PENDING is set, every shadow write is refused and a further ARM
 is refused. COMMIT_SPECTRUM may still be written, and it has no effect on the
 pending commit.
 
+A start needs the same protection, because the units load ``cfg`` when the
+start's count first reaches them, and an ARM accepted before then would give
+the start's spectra the armed values under the start's count. Let t be a cycle
+in which ``ctrl_ingress_start`` is high. The chain is idle in cycle t, so the
+ingress count c0 and the filterbank count f0 are stable. START_LOADING is set
+from cycle t+1 and clears at the end of the first cycle c after t in which
+either
+
+* ``filterbank_ctrl_config_count`` differs from f0, because the filterbank has
+  loaded the count of the first spectrum that leaves the PFB warm-up, or
+* the chain is idle (CHAIN_BUSY and INGRESS_RUNNING both 0) and
+  ``ingress_ctrl_config_count`` differs from c0, because the run ended before
+  any of its spectra reached the filterbank.
+
+The first frame of a run carries c0+1, also when a commit armed before the
+start is taken on spectrum 0. A commit armed before the start with A from 1
+to 3 is taken in the PFB warm-up, so the first spectrum that reaches the
+filterbank carries c0+2. The flag therefore waits for the counts to move
+rather than for c0+1.
+
+STATUS.START_LOADING reads 0 from cycle c+1, and reset clears it. An ARM with
+access cycle t, or with an access cycle from t+1 to c, is refused with PSLVERR
+and changes nothing (no LATE_ARM, ``cfg`` unchanged, no commit armed). From
+cycle c+1 an ARM follows the rules above. Shadow writes are not affected,
+because ``cfg`` holds through the run and until the chain is idle. No
+interrupt marks the end of START_LOADING, so software that commits soon after
+a start polls STATUS until START_LOADING and COMMIT_PENDING are both 0. At
+full size START_LOADING lasts about five frames after the start, so the
+earliest spectrum that can be armed after a start is about 6.
+
 A STOP write while the commit is armed and not taken cancels it:
 ``commit_armed`` falls in the next cycle, COMMIT_PENDING clears, and no
 COMMIT_DONE is raised. A taken commit is never cancelled and completes as
@@ -796,6 +828,8 @@ ARM in the cycle the ingress decides A     late (the ingress decides A in a cycl
                                            ``ingress_ctrl_spectrum`` already exceeds A); an ARM
                                            one cycle earlier is taken on spectrum A
 ARM while a commit is pending              refused with PSLVERR
+ARM in the start pulse cycle or while      refused with PSLVERR, nothing changes
+START_LOADING is set
 Host tail write against the DMA's head     independent registers; the DMA applies the new tail
 update                                     as the Output DMA note states, order is free
 STOP against an untaken commit             commit cancelled

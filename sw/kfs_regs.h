@@ -33,6 +33,7 @@
 #define KFS_STATUS_LATE_ARM         (1u << 8)
 #define KFS_STATUS_PPS_LOCKED       (1u << 9)
 #define KFS_STATUS_AXI_HALTED       (1u << 10)
+#define KFS_STATUS_START_LOADING    (1u << 11)
 
 #define KFS_COMMIT_SPECTRUM_HI_MASK 0x0000FFFFu
 

@@ -105,6 +105,7 @@ module kfs_ctrl_formal
   logic     commit_complete;
   logic     arm_accept;
   logic     run_active;
+  logic     start_loading;
 
   assign shadow          = u_ctrl.shadow_q;
   assign commit_pending  = u_ctrl.commit_pending;
@@ -112,6 +113,7 @@ module kfs_ctrl_formal
   assign commit_complete = u_ctrl.commit_complete;
   assign arm_accept      = u_ctrl.u_run.arm_accept;
   assign run_active      = u_ctrl.run_active;
+  assign start_loading   = u_ctrl.start_loading;
 
   // RESET
   // The harness starts in reset and may reset again on any cycle.
@@ -212,6 +214,12 @@ module kfs_ctrl_formal
   logic target_valid;  // count of the taken commit known
   logic [CONFIG_COUNT_W-1:0] target;
   logic completion_due;
+  logic start_q;
+  logic start_loading_q;
+  logic loading_expected;  // START_LOADING as the rule gives it
+  logic [CONFIG_COUNT_W-1:0] start_ingress_count;  // counts in the start cycle
+  logic [CONFIG_COUNT_W-1:0] start_filterbank_count;
+  logic arm_access;
 
   assign chain_idle  = !chain_busy && !ingress_running;
   assign bank_tracks = !run_active && chain_idle && !start;
@@ -230,7 +238,24 @@ module kfs_ctrl_formal
     commit_taken_q    <= commit_taken;
     commit_complete_q <= commit_complete;
     take_q            <= take;
+    start_q           <= start;
+    start_loading_q   <= start_loading;
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading_expected <= 1'b0;
+    end else if (start) begin
+      loading_expected       <= 1'b1;
+      start_ingress_count    <= ingress_config_count;
+      start_filterbank_count <= filterbank_config_count;
+    end else if ((filterbank_config_count != start_filterbank_count)
+                 || (chain_idle && (ingress_config_count != start_ingress_count))) begin
+      loading_expected <= 1'b0;
+    end
+  end
+
+  assign arm_access = access && apb_pwrite && (apb_paddr == 16'h0008) && (apb_pwdata[3:0] == 4'h8);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -310,6 +335,21 @@ module kfs_ctrl_formal
       bank_loaded_at_arm : assert (!arm_accept_q || (cfg == shadow_q));
     end
 
+    // Start loading
+    if (rst_n && !first_cycle) begin
+      loading_rule : assert (start_loading == loading_expected);
+      arm_never_while_loading : assert (!arm_accept || (!start && !start_loading));
+      arm_refused_while_loading :
+      assert (!(arm_access && apb_pready && (start || start_loading)) || apb_pslverr);
+      status_shows_loading :
+      assert (!(access && apb_pready && !apb_pwrite && (apb_paddr == 16'h000C))
+              || (apb_prdata[11] == start_loading));
+    end
+    if (settled) begin
+      bank_held_in_start_cycle : assert (!start_q || (cfg == cfg_q));
+      bank_held_while_loading : assert (!start_loading_q || bank_tracks_q || (cfg == cfg_q));
+    end
+
     // Shadow writes
     if (rst_n) begin
       shadow_write_refused :
@@ -354,6 +394,9 @@ module kfs_ctrl_formal
       cover (access && apb_pready && apb_pwrite && shadow_address && apb_pslverr);
       cover (wait_count == 8'(WAIT_BOUND + 1) && apb_pready && apb_pslverr);
       cover ((cfg != cfg_q) && bank_tracks_q);
+      cover (arm_access && apb_pready && apb_pslverr && start);
+      cover (start_loading_q && !start_loading && !chain_idle);
+      cover (start_loading_q && !start_loading && chain_idle);
     end
   end
 

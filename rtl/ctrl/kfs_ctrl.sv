@@ -205,6 +205,8 @@ module kfs_ctrl
   logic                                                      commit_armed;
   logic                                                      commit_pending;
   logic                                                      commit_taken;
+  logic                                                      start_loading;
+  logic                                                      arm_blocked;
   logic                                                      late_arm;
   logic                                                      arm_refused;
   logic                                                      commit_complete;
@@ -383,7 +385,8 @@ module kfs_ctrl
   logic [31:0] read_data;
 
   assign status_word = {
-    21'd0,
+    20'd0,
+    start_loading,
     dma_ctrl_axi_halted,
     pps_locked,
     late_arm,
@@ -496,7 +499,9 @@ module kfs_ctrl
     if (command[COMMAND_START_PPS] && (run_busy || (pps_period_q == '0))) begin
       control_error = 1'b1;
     end
-    if (command[COMMAND_ARM] && commit_pending) begin
+    // An ARM in the start cycle would load the bank before any unit has taken
+    // the start's count, so it is refused like one during START_LOADING.
+    if (command[COMMAND_ARM] && (commit_pending || arm_blocked)) begin
       control_error = 1'b1;
     end
   end
@@ -630,7 +635,10 @@ module kfs_ctrl
     end
   end
 
-  assign pps_period_write = write_enable & decode_q.pps_period_hit;
+  // Decoded apart from write_enable, because the ARM refusal reads the PPS
+  // accept and would otherwise close a loop. PPS_PERIOD fails only on strobes.
+  assign pps_period_write = access & alive_q & decode_q.write & decode_q.pps_period_hit
+                          & ~decode_q.strobe_error;
 
   // RING REGISTERS
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
@@ -720,6 +728,8 @@ module kfs_ctrl
       .pps_start_armed        (pps_start_armed),
       .commit_pending         (commit_pending),
       .commit_taken           (commit_taken),
+      .start_loading          (start_loading),
+      .arm_blocked            (arm_blocked),
       .late_arm               (late_arm),
       .arm_refused            (arm_refused),
       .commit_complete        (commit_complete)

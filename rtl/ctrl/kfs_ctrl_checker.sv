@@ -89,6 +89,8 @@ module kfs_ctrl_checker
   logic [               3:0] apb_pstrb;
   logic                      table_expired;
   logic                      table_answer_current;  // answer with the tag of the request
+  logic                      start_loading;
+  logic                      status_start_loading;  // STATUS bit 11 as read
 
   assign ingress_running         = kfs_ctrl.ingress_ctrl_running;
   assign chain_idle              = !kfs_ctrl.chain_busy && !kfs_ctrl.ingress_ctrl_running;
@@ -100,6 +102,8 @@ module kfs_ctrl_checker
   assign apb_pstrb               = kfs_ctrl.apb_pstrb;
   assign table_expired           = kfs_ctrl.u_table.expired;
   assign table_answer_current    = table_answer && (kfs_ctrl.u_table.response.tag == table_req.tag);
+  assign start_loading           = kfs_ctrl.start_loading;
+  assign status_start_loading    = kfs_ctrl.apb_prdata[11];
 
   // DECODE AND TRACKING
   logic                      access;
@@ -117,6 +121,10 @@ module kfs_ctrl_checker
   logic                      target_valid;
   logic [CONFIG_COUNT_W-1:0] target;
   logic [               7:0] wait_count;  // wait states of the current access since release
+  logic                      arm_access;
+  logic [CONFIG_COUNT_W-1:0] start_ingress_count;  // counts in the start cycle
+  logic [CONFIG_COUNT_W-1:0] start_filterbank_count;
+  logic                      start_loaded;
 
   assign access = apb_psel && apb_penable;
   assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0134) && (apb_paddr[1:0] == 2'b00);
@@ -124,20 +132,29 @@ module kfs_ctrl_checker
                             && !(apb_pwrite && (apb_pstrb != 4'hF));
   assign bank_tracks = !run_active && chain_idle && !start;
   assign cancel = pending_before && !commit_pending && !complete_before;
+  assign arm_access = access && apb_pwrite && (apb_paddr == 16'h0008) && (apb_pwdata[3:0] == 4'h8);
+  assign start_loaded = (filterbank_config_count != start_filterbank_count)
+                      || (chain_idle && (ingress_config_count != start_ingress_count));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      released        <= 1'b0;
-      take_seen       <= 1'b0;
-      done_seen       <= 1'b0;
-      take_delay      <= 1'b0;
-      pending_before  <= 1'b0;
-      complete_before <= 1'b0;
-      open_commits    <= '0;
-      target_valid    <= 1'b0;
-      target          <= '0;
-      wait_count      <= '0;
+      released               <= 1'b0;
+      take_seen              <= 1'b0;
+      done_seen              <= 1'b0;
+      take_delay             <= 1'b0;
+      pending_before         <= 1'b0;
+      complete_before        <= 1'b0;
+      open_commits           <= '0;
+      target_valid           <= 1'b0;
+      target                 <= '0;
+      wait_count             <= '0;
+      start_ingress_count    <= '0;
+      start_filterbank_count <= '0;
     end else begin
+      if (start) begin
+        start_ingress_count    <= ingress_config_count;
+        start_filterbank_count <= filterbank_config_count;
+      end
       released        <= 1'b1;
       wait_count      <= (access && released && !apb_pready) ? wait_count + 8'd1 : 8'd0;
       take_delay      <= take;
@@ -247,6 +264,43 @@ module kfs_ctrl_checker
 
   a_open_commit_count :
   assert property (@(posedge clk) disable iff (!rst_n) (open_commits - 2'(cancel)) == 2'(commit_pending));
+
+  // START LOADING
+  a_start_loading_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !start_loading);
+
+  a_start_sets_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> start_loading);
+
+  a_loading_clears_when_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_loading && !start && start_loaded |=> !start_loading);
+
+  a_loading_held_until_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) start_loading && !start_loaded |=> start_loading);
+
+  a_loading_needs_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !start_loading && !start |=> !start_loading);
+
+  a_cfg_held_in_start_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> $stable(cfg));
+
+  // Only an idle chain lets the bank follow the shadows, and then no unit can load it
+  a_cfg_held_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) start_loading && !bank_tracks |=> $stable(
+      cfg
+  ));
+
+  a_no_arm_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) arm_accept |-> !start && !start_loading);
+
+  a_arm_refused_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arm_access && apb_pready && (start || start_loading) |-> apb_pslverr);
+
+  a_status_shows_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && apb_pready && !apb_pwrite && (apb_paddr == 16'h000C) |-> status_start_loading == start_loading);
 
   // RUN PULSES
   a_start_single :

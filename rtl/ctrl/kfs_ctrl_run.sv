@@ -38,6 +38,8 @@ module kfs_ctrl_run
     output logic pps_start_armed,
     output logic commit_pending,
     output logic commit_taken,
+    output logic start_loading,
+    output logic arm_blocked,
     output logic late_arm,
     output logic arm_refused,
     output logic commit_complete
@@ -55,6 +57,7 @@ module kfs_ctrl_run
   logic                            stop_pulse_q;
   logic                            chain_idle;
   logic                            chain_idle_q;
+  logic                            pps_start_due;
   logic                            pps_start;
   logic                            start_now;
   kfs_cfg_t                        cfg_q;
@@ -70,13 +73,17 @@ module kfs_ctrl_run
   logic                            arm_accept;
   logic                            take;
   logic                            cancel;
+  logic                            start_loading_q;
+  logic       [CONFIG_COUNT_W-1:0] start_ingress_count_q;
+  logic       [CONFIG_COUNT_W-1:0] start_filterbank_count_q;
+  logic                            start_loaded;
 
   assign chain_idle = ~chain_busy & ~ingress_running;
 
   // RUN STATE
   // A STOP write in the cycle of the accepted edge cancels the start
-  assign pps_start = (run_state_q == RUN_PPS_WAIT) & pps_accept & chain_idle & chain_idle_q
-                   & ~stop_write;
+  assign pps_start_due = (run_state_q == RUN_PPS_WAIT) & pps_accept & chain_idle & chain_idle_q;
+  assign pps_start = pps_start_due & ~stop_write;
   assign start_now = (start_write & chain_idle)
                    | ((run_state_q == RUN_START_WAIT) & chain_idle & ~stop_write);
 
@@ -127,6 +134,36 @@ module kfs_ctrl_run
   end
 
   assign cfg = cfg_q;
+
+  // START LOADING
+  // Both counts are stable in the start cycle, because the chain is idle. The
+  // flag clears when either has moved, not when it reaches the start's count:
+  // a commit armed before the start and taken in the PFB warm-up gives the
+  // first spectrum to reach the filterbank the count after the start's. A run
+  // that ends before any of its spectra reaches the filterbank clears the
+  // flag once the chain is idle.
+  assign start_loaded = (filterbank_config_count != start_filterbank_count_q)
+                      | (chain_idle & (ingress_config_count != start_ingress_count_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_loading_q          <= 1'b0;
+      start_ingress_count_q    <= '0;
+      start_filterbank_count_q <= '0;
+    end else if (start) begin
+      start_loading_q          <= 1'b1;
+      start_ingress_count_q    <= ingress_config_count;
+      start_filterbank_count_q <= filterbank_config_count;
+    end else if (start_loading_q && start_loaded) begin
+      start_loading_q <= 1'b0;
+    end
+  end
+
+  assign start_loading = start_loading_q;
+
+  // The STOP term of the PPS start is left out, because an ARM access carries
+  // no STOP, and with it the refusal would loop through the STOP strobe.
+  assign arm_blocked = start_loading_q | start_pulse_q | pps_start_due;
 
   // COMMIT
   assign arm_late = ingress_running & (ingress_spectrum > commit_spectrum);

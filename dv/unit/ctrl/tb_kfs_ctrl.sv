@@ -71,6 +71,7 @@ module tb_kfs_ctrl;
   localparam int S_LATE_ARM = 8;
   localparam int S_PPS_LOCKED = 9;
   localparam int S_AXI_HALTED = 10;
+  localparam int S_START_LOADING = 11;
 
   localparam int I_RING0 = 0;
   localparam int I_RING1 = 1;
@@ -239,13 +240,15 @@ module tb_kfs_ctrl;
   assign ingress_spectrum = stub_running ? SPECTRUM_W'(stub_spectrum + 1) : '0;
   assign spectrum_event = frame_begin;
 
-  // Filterbank stub follows each frame's count PIPE_LATENCY cycles later
-  bit          fb_follow = 1'b1;
-  int          fb_due_cycle                                                 [$];
-  logic [15:0] fb_due_count                                                 [$];
-  logic [15:0] fb_count = '0;
-  int          drain_left = 0;
-  logic        fb_pending_q = 1'b0;  // queue not empty, updated like a flop
+  // Filterbank stub follows each frame's count PIPE_LATENCY cycles later,
+  // except for the first fb_skip frames of a run, as in the PFB warm-up
+  bit            fb_follow = 1'b1;
+  longint        fb_skip = 0;
+  int            fb_due_cycle                                                 [$];
+  logic   [15:0] fb_due_count                                                 [$];
+  logic   [15:0] fb_count = '0;
+  int            drain_left = 0;
+  logic          fb_pending_q = 1'b0;  // queue not empty, updated like a flop
 
   assign ingress_config_count    = stub_count;
   assign filterbank_config_count = fb_count;
@@ -270,7 +273,7 @@ module tb_kfs_ctrl;
         void'(fb_due_cycle.pop_front());
         void'(fb_due_count.pop_front());
       end
-      if (frame_begin) begin
+      if (frame_begin && stub_spectrum >= fb_skip) begin
         fb_due_cycle.push_back(cycle + PIPE_LATENCY);
         fb_due_count.push_back(commit_taken ? stub_count + 16'd1 : stub_count);
       end
@@ -360,16 +363,25 @@ module tb_kfs_ctrl;
   int stop_cycles[$];
   int taken_cycles[$];
   int histogram_start_cycles[$];
+  logic [15:0] start_counts[$];  // ingress count in each start cycle
+  bit watch_idle = 1'b0;
+  int first_idle_cycle = -1;
   bit pready_in_reset = 1'b0;
   int last_request_cycle = 0;
 
   always @(negedge clk) begin
-    if (start) start_cycles.push_back(cycle);
+    if (start) begin
+      start_cycles.push_back(cycle);
+      start_counts.push_back(ingress_config_count);
+    end
     if (stop) stop_cycles.push_back(cycle);
     if (commit_taken) taken_cycles.push_back(cycle);
     if (live.histogram_start) histogram_start_cycles.push_back(cycle);
     if (!rst_sync_n && pready) pready_in_reset = 1'b1;
     if (table_req.valid) last_request_cycle = cycle;
+    if (watch_idle && first_idle_cycle < 0 && !chain_busy && !ingress_running) begin
+      first_idle_cycle = cycle;
+    end
   end
 
   // APB HOST
@@ -492,6 +504,26 @@ module tb_kfs_ctrl;
   function automatic int frame_begin_cycle(input int start_cycle, input int spectrum);
     return start_cycle + 1 + spectrum * FRAME_CYCLES;
   endfunction
+
+  // Polls STATUS as software does before an ARM that follows a start
+  task automatic wait_start_loaded();
+    logic [31:0] data;
+    int          guard = 0;
+    do begin
+      read_register(STATUS, data);
+      guard++;
+    end while (data[S_START_LOADING] && guard < 500);
+    check(!data[S_START_LOADING], "START_LOADING did not clear");
+  endtask
+
+  task automatic read_at_cycle(input int target, input logic [15:0] address,
+                               output logic [31:0] data);
+    logic error;
+    wait_until_cycle(target - 2);
+    apb_transfer(1'b0, address, 32'd0, 4'h0, data, error);
+    check(!error && last_access_cycle == target, $sformatf(
+          "read at cycle %0d, wanted %0d", last_access_cycle, target));
+  endtask
 
   // RESET VALUES AND ACCESS
   task automatic test_reset_values();
@@ -925,6 +957,7 @@ module tb_kfs_ctrl;
 
     // Stop before the take cancels
     start_run(start_cycle);
+    wait_start_loaded();
     write_register(COMMIT_LO, 32'd5);
     write_register(COMMIT_HI, 32'd0);
     write_register(CONTROL, CMD_ARM);
@@ -941,6 +974,7 @@ module tb_kfs_ctrl;
 
     // Stop in the cycle of the take: the take wins
     start_run(start_cycle);
+    wait_start_loaded();
     write_register(COMMIT_LO, 32'd3);
     write_register(CONTROL, CMD_ARM);
     begin_cycle = frame_begin_cycle(start_cycle, 3);
@@ -958,11 +992,12 @@ module tb_kfs_ctrl;
     write_register(IRQ_STATUS, 32'h3FF);
 
     // Taken, then the run ends before the spectrum reaches the filterbank
-    fb_follow = 1'b0;
     start_run(start_cycle);
-    write_register(COMMIT_LO, 32'd2);
+    wait_start_loaded();
+    fb_follow = 1'b0;
+    write_register(COMMIT_LO, 32'd4);
     write_register(CONTROL, CMD_ARM);
-    wait_until_cycle(frame_begin_cycle(start_cycle, 2) + 2);
+    wait_until_cycle(frame_begin_cycle(start_cycle, 4) + 2);
     write_register(CONTROL, CMD_STOP);
     expect_status_bit(S_COMMIT_PENDING, 1'b1, "COMMIT_PENDING while draining");
     wait_idle();
@@ -1275,6 +1310,7 @@ module tb_kfs_ctrl;
     write_register(SK_M, 32'd256);
     write_register(RING1 + 16'h00, 32'h1);
     start_run(start_cycle);
+    wait_start_loaded();
     write_register(COMMIT_LO, 32'd40);
     write_register(CONTROL, CMD_ARM);
     wait_cycles(17);
@@ -1517,6 +1553,168 @@ module tb_kfs_ctrl;
     write_register(CONTROL, CMD_STATS_CLEAR);
   endtask
 
+  // ARM AGAINST THE START'S PARAMETER SET
+  // A start sets START_LOADING from the cycle after its pulse. It clears at the
+  // end of the first cycle in which the filterbank count equals the start's
+  // count, or the chain is idle and the ingress count equals it. Every ARM in
+  // the pulse cycle or while the flag is set fails and changes nothing.
+  task automatic expect_arm_without_effect(input logic [4:0] stokes_before, input string name);
+    logic [31:0] data;
+    check(!armed, {name, ": commit armed"});
+    check(cfg.stokes_shift == stokes_before, {name, ": cfg changed"});
+    read_register(STATUS, data);
+    check(!data[S_COMMIT_PENDING] && !data[S_LATE_ARM], $sformatf("%s: status 0x%08h", name, data));
+    read_register(IRQ_STATUS, data);
+    check(!data[I_LATE_ARM], {name, ": LATE_ARM interrupt"});
+  endtask
+
+  task automatic test_start_loading();
+    int          start_cycle;
+    int          clear_cycle;
+    int          idle_cycle;
+    int          pin;
+    int          starts_before;
+    logic        error;
+    logic [31:0] data;
+    logic [15:0] start_count;
+    logic [ 4:0] stokes_before;
+    $display("test: ARM refused until the start's parameter set is loaded");
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(COMMIT_LO, 32'd30);
+    write_register(COMMIT_HI, 32'd0);
+    write_register(STOKES_SHIFT, 32'd9);
+
+    // START, then ARM while loading and in the clear cycle
+    start_run(start_cycle);
+    start_count = start_counts[$] + 16'd1;
+    clear_cycle = frame_begin_cycle(start_cycle, 0) + PIPE_LATENCY + 1;
+    check(cfg.stokes_shift == 5'd9, "cfg at start");
+    expect_status_bit(S_START_LOADING, 1'b1, "START_LOADING after START");
+    write_register(STOKES_SHIFT, 32'd5);
+    write_register(CONTROL, CMD_ARM, 1'b1);
+    expect_arm_without_effect(5'd9, "ARM while START_LOADING");
+    wait_until_cycle(clear_cycle - 3);
+    check(filterbank_config_count != start_count, "stub filterbank loaded before the clear cycle");
+    write_at_cycle(clear_cycle, CONTROL, CMD_ARM, error);
+    check(error, "ARM in the clear cycle accepted");
+    check(filterbank_config_count == start_count, "stub filterbank count after the clear cycle");
+    expect_arm_without_effect(5'd9, "ARM in the clear cycle");
+    expect_status_bit(S_START_LOADING, 1'b0, "START_LOADING after the clear cycle");
+    stop_and_drain();
+
+    // The cycle after the clear cycle takes an ARM
+    start_run(start_cycle);
+    clear_cycle = frame_begin_cycle(start_cycle, 0) + PIPE_LATENCY + 1;
+    write_register(STOKES_SHIFT, 32'd7);
+    check(cfg.stokes_shift == 5'd5, "cfg at the second start");
+    write_at_cycle(clear_cycle + 1, CONTROL, CMD_ARM, error);
+    check(!error && armed && armed_spectrum == 48'd30, "ARM after the clear cycle refused");
+    check(cfg.stokes_shift == 5'd7, "cfg not loaded by the accepted ARM");
+    stop_and_drain();
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // START_PPS: ARM in the pulse cycle, then while loading
+    write_register(STOKES_SHIFT, 32'd12);
+    write_register(PPS_TOLERANCE, TOLERANCE);
+    write_register(PPS_PERIOD, PERIOD);
+    write_register(CONTROL, CMD_START_PPS);
+    starts_before = start_cycles.size();
+    pin = cycle + 20;
+    pps_pin_at(pin);
+    pps_pin_at(pin + PERIOD);
+    pin = pin + 2 * PERIOD;
+    fork
+      pps_pin_at(pin);
+      write_at_cycle(pin + 1, CONTROL, CMD_ARM, error);
+    join
+    check(start_cycles.size() == starts_before + 1 && start_cycles[$] == pin + 1, $sformatf(
+          "PPS start at %0d, pin at %0d", start_cycles[$], pin));
+    check(error, "ARM in the PPS start pulse cycle accepted");
+    expect_arm_without_effect(5'd12, "ARM in the PPS start pulse cycle");
+    expect_status_bit(S_START_LOADING, 1'b1, "START_LOADING after START_PPS");
+    write_register(STOKES_SHIFT, 32'd13);
+    write_register(CONTROL, CMD_ARM, 1'b1);
+    expect_arm_without_effect(5'd12, "ARM while START_LOADING after START_PPS");
+    wait_start_loaded();
+    write_register(CONTROL, CMD_ARM);
+    check(armed && cfg.stokes_shift == 5'd13, "ARM after START_PPS loaded");
+    stop_and_drain();
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // START that waited in START_PENDING
+    start_run(start_cycle);
+    wait_cycles(10);
+    write_register(CONTROL, CMD_STOP);
+    starts_before = start_cycles.size();
+    write_register(CONTROL, CMD_START);
+    expect_status_bit(S_START_PENDING, 1'b1, "START_PENDING");
+    while (start_cycles.size() == starts_before) @(negedge clk);
+    stokes_before = cfg.stokes_shift;
+    write_register(STOKES_SHIFT, 32'd14);
+    write_register(CONTROL, CMD_ARM, 1'b1);
+    expect_arm_without_effect(stokes_before, "ARM after a pending START");
+    expect_status_bit(S_START_LOADING, 1'b1, "START_LOADING after a pending START");
+    stop_and_drain();
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // STOP before any spectrum reaches the filterbank: the flag clears with
+    // the first idle cycle, seen by polling STATUS across it
+    fb_follow = 1'b0;
+    start_run(start_cycle);
+    start_count = start_counts[$] + 16'd1;
+    write_register(CONTROL, CMD_STOP);
+    first_idle_cycle = -1;
+    watch_idle = 1'b1;
+    while (first_idle_cycle < 0 || last_access_cycle <= first_idle_cycle + 1) begin
+      read_register(STATUS, data);
+      idle_cycle = first_idle_cycle;
+      check(data[S_START_LOADING] == (idle_cycle < 0 || last_access_cycle <= idle_cycle), $sformatf(
+            "START_LOADING at access %0d, idle from %0d", last_access_cycle, idle_cycle));
+    end
+    watch_idle = 1'b0;
+    check(ingress_config_count == start_count, "ingress count after a short run");
+    write_register(CONTROL, CMD_ARM);
+    check(armed, "ARM after a short run refused");
+    write_register(CONTROL, CMD_STOP);
+    fb_follow = 1'b1;
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // A commit armed while stopped and taken in the warm-up: the first frame
+    // that reaches the filterbank carries the count after the start's
+    fb_skip = 3;
+    write_register(COMMIT_LO, 32'd1);
+    write_register(STOKES_SHIFT, 32'd15);
+    write_register(CONTROL, CMD_ARM);
+    check(armed, "ARM while stopped refused");
+    start_run(start_cycle);
+    start_count = start_counts[$];
+    expect_status_bit(S_START_LOADING, 1'b1, "START_LOADING with a warm-up commit");
+    wait_start_loaded();
+    check(filterbank_config_count != start_count + 16'd1,
+          "stub filterbank saw the start's own count");
+    expect_status_bit(S_COMMIT_PENDING, 1'b0, "COMMIT_PENDING after the warm-up commit");
+    write_register(COMMIT_LO, 32'd30);
+    write_register(CONTROL, CMD_ARM);
+    check(armed, "ARM after the warm-up commit refused");
+    stop_and_drain();
+    fb_skip = 0;
+    write_register(IRQ_STATUS, 32'h3FF);
+
+    // Reset with the flag set
+    start_run(start_cycle);
+    expect_status_bit(S_START_LOADING, 1'b1, "START_LOADING before reset");
+    rst_n <= 1'b0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(6);
+    expect_register(STATUS, 32'd0, "STATUS after reset with START_LOADING");
+    write_register(CONTROL, CMD_ARM);
+    check(armed, "ARM after reset refused");
+    write_register(CONTROL, CMD_STOP);
+    write_register(IRQ_STATUS, 32'h3FF);
+  endtask
+
   // TABLE ACCESS BOUND
   // Access cycle a puts the request on the port from a+1. An answer in cycle
   // a+64 or earlier completes the access one cycle later, and without one the
@@ -1638,6 +1836,7 @@ module tb_kfs_ctrl;
     test_pps_start_races();
     test_pps_phase_jump();
     test_w1c_irq_stats();
+    test_start_loading();
     test_reset_mid_traffic(1'b0);
     test_reset_mid_traffic(1'b1);
     test_table_bound_stopped();
