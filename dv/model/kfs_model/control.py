@@ -31,9 +31,12 @@ STATUS_COMMIT_TAKEN = 1 << 7
 STATUS_LATE_ARM = 1 << 8
 STATUS_PPS_LOCKED = 1 << 9
 STATUS_AXI_HALTED = 1 << 10
+STATUS_START_LOADING = 1 << 11
 STATUS_MODEL_MASK = (STATUS_RUN_ACTIVE | STATUS_PPS_START_ARMED | STATUS_COMMIT_PENDING
                      | STATUS_COMMIT_ARMED | STATUS_COMMIT_TAKEN | STATUS_LATE_ARM
-                     | STATUS_PPS_LOCKED | STATUS_AXI_HALTED)
+                     | STATUS_PPS_LOCKED | STATUS_AXI_HALTED | STATUS_START_LOADING)
+# STATUS reads of a poll, at most
+POLL_READS = 64
 IRQ_COMMIT_DONE = 1 << 2
 IRQ_LATE_ARM = 1 << 3
 IRQ_PPS_MISSING = 1 << 4
@@ -254,8 +257,9 @@ def build_checker(scheduled, pins, resets, end):
     return pps.PpsChecker(pins, settings, resets, end)
 
 
-def resolve(case, entries, sizes, pins, resets, end, idles):
-    """Places at_spectrum entries from the start beats of the runs."""
+def resolve(case, entries, sizes, pins, resets, end, idles, polls):
+    """Places at_spectrum entries from the start beats of the runs, and the reads of
+    each poll, as many as polls gives for it (POLL_READS while unknown)."""
     frame = sizes.frame_cycles
     extra = []
     for _ in range(4):
@@ -264,7 +268,18 @@ def resolve(case, entries, sizes, pins, resets, end, idles):
         starts = start_beats(scheduled, build_checker(scheduled, pins, resets, end), sizes,
                              idles)
         new = []
+        last_reads = {}
         for item in case['timeline']:
+            if item[0] == 'poll':
+                _, name, spectrum, offset, bit, every, run = item
+                if run >= len(starts):
+                    continue
+                first = starts[run] + spectrum * frame + offset
+                count = polls.get(name, POLL_READS)
+                new += [(first + k * every, 'R', regs.REGISTERS['STATUS'],
+                         ('model', 'status', name, bit), 0xFFFFFFFF) for k in range(count)]
+                if name in polls:
+                    last_reads[name] = first + (count - 1) * every
             if item[0] != 'at_spectrum':
                 continue
             _, spectrum, offset, what, args, fields = item
@@ -272,6 +287,11 @@ def resolve(case, entries, sizes, pins, resets, end, idles):
             if run >= len(starts):
                 continue
             new += regs.entries_for(starts[run] + spectrum * frame + offset, what, args, fields)
+        # entries after a poll wait until its length is known
+        for item in case['timeline']:
+            if item[0] == 'after_poll' and item[1] in last_reads:
+                _, name, offset, what, args, fields = item
+                new += regs.entries_for(last_reads[name] + offset, what, args, fields)
         if new == extra:
             break
         extra = new
@@ -316,22 +336,31 @@ def plan(case, sizes):
     """Register timeline and runs of a case. Commands are placed from the start beats
     of the runs, and those depend on the drain of the runs before, which needs their
     settings, so the plan is repeated until the drains it assumed are the ones it
-    finds."""
+    finds. The length of every poll is settled the same way."""
     idles = {}
-    for _ in range(4):
-        result = _plan(case, sizes, idles)
+    polls = {}
+    for _ in range(6):
+        result = _plan(case, sizes, idles, polls)
         found = {run['index']: run['idle'] for run in result.runs if 'idle' in run}
-        if found == idles:
+        # a poll ends with its first read that finds the bit clear
+        lengths = {}
+        for name, seen in result.polls.items():
+            if False not in seen:
+                raise ValueError('poll %s finds its STATUS bit set in all %d reads'
+                                 % (name, len(seen)))
+            lengths[name] = seen.index(False) + 1
+        if found == idles and lengths == polls:
             return result
-        idles = found
-    raise ValueError('run starts do not settle: %s' % idles)
+        idles, polls = found, lengths
+    raise ValueError('run starts or polls do not settle: %s %s' % (idles, polls))
 
 
-def _plan(case, sizes, idles):
+def _plan(case, sizes, idles, polls):
     frame = sizes.frame_cycles
     setup = setup_entries(case, sizes)
     offset = max(setup_length(setup) + 256, case.get('setup_cycles', 0))
-    body = [(e[0] + offset,) + tuple(e[1:]) for e in case['timeline'] if e[0] != 'at_spectrum']
+    body = [(e[0] + offset,) + tuple(e[1:]) for e in case['timeline']
+            if not isinstance(e[0], str)]
     resets = [(cycle + offset, length) for cycle, length in case['resets']]
     for cycle, length in resets:
         # registers are back at their defaults and RAM contents are not relied on
@@ -342,7 +371,7 @@ def _plan(case, sizes, idles):
     # the checker runs past the end, so decisions just after it are seen too
     horizon = cycles + 4 * pps_period(sizes)
     entries = resolve(case, sorted(setup + body, key=lambda e: e[0]), sizes, pins, resets,
-                      horizon, idles)
+                      horizon, idles, polls)
     scheduled = schedule(entries)
     checker = build_checker(scheduled, pins, resets, horizon)
 
@@ -362,6 +391,7 @@ def _plan(case, sizes, idles):
     result.irq_clears = []
     result.stats_clears = []
     result.held = []   # STARTs held while the chain drains
+    result.polls = {}   # poll name: whether each of its reads found the bit set
     shadow = dict(regs.RESET_CFG)
     live = dict(regs.RESET_LIVE)
     windows = Windows(sizes.points)
@@ -418,6 +448,39 @@ def _plan(case, sizes, idles):
 
     def commit_pending(cycle):
         return any(c.pending_in(cycle, sizes) for c in result.commits)
+
+    def count_of(run, spectrum):
+        return [count for first, count, _ in run['configs'] if first <= spectrum][-1]
+
+    def start_loading_end(run, cycle):
+        """Last cycle c in which START_LOADING of a run is set, as far as the run is
+        known in a cycle. It clears once spectrum 3 reaches the filterbank, whatever
+        count it carries, or for a run of warm-up spectra only, once the chain is idle,
+        because either count has then moved."""
+        from .chain import sk_latency
+        warm_up_end = run['start'] + PFB_WARM_UP * frame
+        end = run.get('end_beat')
+        if end is None and cycle < warm_up_end:
+            # not stopped yet, and both ends lie after this cycle
+            return cycle
+        if end is None or end > warm_up_end:
+            return warm_up_end + sk_latency(sizes) + SK_FILTERBANK_LATENCY \
+                + FILTERBANK_LOAD_DELAY
+        return run['idle']
+
+    def start_loading_in(cycle):
+        """STATUS.START_LOADING in a cycle. It is set by the start pulse and shows from
+        the cycle after it."""
+        runs = [run for run in all_runs() if run['start'] < cycle]
+        if not runs:
+            return False
+        run = max(runs, key=lambda item: item['start'])
+        if any(run['start'] < reset <= cycle for reset, _ in resets):
+            return False
+        return cycle <= start_loading_end(run, cycle)
+
+    def start_pulse_in(cycle):
+        return any(run['start'] == cycle for run in all_runs())
 
     def late_arm_in(cycle):
         return [value for first, value in late_changes if first <= cycle][-1]
@@ -567,6 +630,8 @@ def _plan(case, sizes, idles):
                 value |= STATUS_LATE_ARM
             if halted_in(access):
                 value |= STATUS_AXI_HALTED
+            if start_loading_in(access):
+                value |= STATUS_START_LOADING
             held_value, held_mask = held_status(access)
             mask = STATUS_MODEL_MASK & ~STATUS_RUN_ACTIVE | held_mask
             if near_pps:
@@ -649,7 +714,13 @@ def _plan(case, sizes, idles):
         if 'shadow' in kinds:
             return strobe or commit_pending(access)
         if 'arm' in kinds:
-            return strobe or commit_pending(access)
+            if strobe or commit_pending(access):
+                return True
+            # refused from the start pulse until the start's parameter set is loaded
+            if start_pulse_in(access) or start_loading_in(access):
+                result.events.append(('arm refused', access, 'start loading'))
+                return True
+            return False
         if 'table_data' in kinds and windows.refuses(decoded[0][1], True):
             return True
         if regs.name_of(entry[2]) == 'CONTROL':
@@ -709,6 +780,12 @@ def _plan(case, sizes, idles):
             continue
         if entry[1] == 'R' and isinstance(entry[3], tuple):
             value, mask = model_read(access, entry[3][1])
+            if len(entry[3]) > 2:
+                name, bit = entry[3][2:]
+                if not mask & bit:
+                    raise ValueError('poll %s reads STATUS in cycle %d, where the model does '
+                                     'not give its bit' % (name, access))
+                result.polls.setdefault(name, []).append(bool(value & bit))
             entry = (entry[0], 'R', entry[2], value, mask & entry[4]) + tuple(entry[5:])
         if entry[1] != 'W':
             timeline.append(entry)

@@ -93,7 +93,11 @@ LIVE_FIELDS = {
 }
 
 CONTROL_BITS = {'start': 0, 'start_pps': 1, 'stop': 2, 'arm': 3, 'stats_clear': 8}
-STATUS_LATE_ARM = 1 << 8
+STATUS_BITS = {name: 1 << bit for bit, name in enumerate(
+    ['RUN_ACTIVE', 'START_PENDING', 'PPS_START_ARMED', 'INGRESS_RUNNING', 'CHAIN_BUSY',
+     'COMMIT_PENDING', 'COMMIT_ARMED', 'COMMIT_TAKEN', 'LATE_ARM', 'PPS_LOCKED', 'AXI_HALTED',
+     'START_LOADING'])}
+STATUS_LATE_ARM = STATUS_BITS['LATE_ARM']
 IRQ_LATE_ARM = 1 << 3
 
 TABLES = {'pfb': ('PFB_COEF_INDEX', 'PFB_COEF_DATA'), 'fb': ('FB_GAIN_INDEX', 'FB_GAIN_DATA'),

@@ -146,6 +146,26 @@ class Scenario:
         spectrum of run fields['run'] (default the first run). kind is 'W', 'R',
         'stop', 'pps_read', 'arm' (args: spectrum A) or 'configure'. 'W' and 'R' take the
         fields of write and read, and error=True expects PSLVERR."""
+        args, fields = self._timed(kind, args, fields)
+        self.timeline.append(('at_spectrum', spectrum, offset, kind, args, fields))
+
+    def poll(self, name, spectrum, offset, bit, every=16, run=0):
+        """Host poll: STATUS is read every some cycles from offset cycles after the
+        pin beat of sample 0 of a spectrum, up to the first read in which the model
+        finds the named STATUS bit clear. Every read is compared, and after_poll
+        entries are placed from the last one."""
+        if bit not in regs.STATUS_BITS:
+            raise ValueError('unknown STATUS bit %s' % bit)
+        self.timeline.append(('poll', name, spectrum, offset, regs.STATUS_BITS[bit], every, run))
+
+    def after_poll(self, name, offset, kind, *args, **fields):
+        """Timeline entry placed offset cycles after the last read of a poll, with
+        the kinds and fields of at_spectrum."""
+        args, fields = self._timed(kind, args, fields)
+        fields.pop('run', None)
+        self.timeline.append(('after_poll', name, offset, kind, args, fields))
+
+    def _timed(self, kind, args, fields):
         if kind in ('W', 'R'):
             fields = dict(fields)
             flags = regs.access_flags(fields.pop('error', False), fields.pop('strobe', None))
@@ -162,7 +182,7 @@ class Scenario:
             # refused writes leave the shadows, so later writes compose from the old values
             packed = regs.shadow_writes(fields, dict(self.shadow) if error else self.shadow)
             fields = {'run': run, 'packed': packed, 'error': error}
-        self.timeline.append(('at_spectrum', spectrum, offset, kind, args, fields))
+        return args, fields
 
     def histogram(self, cycle, beats, read_cycle):
         """Starts a histogram program of some beats and reads all 512 bins later."""

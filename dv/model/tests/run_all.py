@@ -535,7 +535,8 @@ def control_start_on_pps():
     reads = {e[2]: e[3] for e in plan.timeline if e[1] == 'R'}
     check(reads[regs.REGISTERS['PPS_LATCH_SPECTRUM_HI']] == 1 << 31, 'latch valid at spectrum 0')
     check(reads[regs.REGISTERS['PPS_LATCH_COUNT']] == 4, 'count after one missing edge')
-    check(reads[regs.REGISTERS['STATUS']] == 0x201, 'running and locked')
+    # 500 cycles into the run spectrum 3 has not reached the filterbank yet
+    check(reads[regs.REGISTERS['STATUS']] == 0xA01, 'running, locked and loading')
     check(plan.time_base.missing[0] == offset + 13005, 'missing decision')
     check(plan.time_base.doubled == [offset + 15001], 'doubled edge')
     changes = chain.diode_transitions(plan, sizes, plan.cycles)
@@ -704,6 +705,220 @@ def control_refused_control_writes():
     plan = control.plan(p.build(), Sizes(10))
     refused = [e for e in plan.timeline if e[1] == 'W' and e[2] == 0x0008 and 'E' in e[4:]]
     check(len(refused) == 2 and not plan.stats_clears, 'refused CONTROL writes %s' % refused)
+
+
+def _loading_end(start, sizes):
+    """Last cycle of START_LOADING for a run that reaches spectrum 3."""
+    from kfs_model import chain, control
+    return start + control.PFB_WARM_UP * sizes.frame_cycles + chain.sk_latency(sizes) \
+        + control.SK_FILTERBANK_LATENCY + control.FILTERBANK_LOAD_DELAY
+
+
+def _status_reads(plan):
+    """STATUS reads by access cycle."""
+    from kfs_model import control, regs
+    return {a: e[3] for a, e in control.schedule(plan.timeline)
+            if e[1] == 'R' and e[2] == regs.REGISTERS['STATUS']}
+
+
+def _arm_lines(plan):
+    """ARM writes by access cycle, True where PSLVERR is expected."""
+    from kfs_model import control, regs
+    return {a: 'E' in e[4:] for a, e in control.schedule(plan.timeline)
+            if e[1] == 'W' and e[2] == regs.REGISTERS['CONTROL'] and e[3] == 0x8}
+
+
+@test
+def control_start_loading_until_filterbank():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+    base = scenario.Scenario()
+    base.coefficients = None
+    base.start(100)
+    first = control.plan(dict(base.build(), cycles=100 + 10 * frame), sizes)
+    start = first.runs[0]['start']
+    last = _loading_end(start, sizes)
+
+    # a line in cycle c has its access in c+1
+    def plan_with(final):
+        p = scenario.Scenario()
+        p.coefficients = None
+        p.start(100)
+        p.at_spectrum(0, 40, 'configure', stokes_shift=19)
+        p.at_spectrum(0, 50, 'W', 'COMMIT_SPECTRUM_LO', 40)
+        p.at_spectrum(0, 60, 'W', 'CONTROL', 0x8, error=True)
+        p.at_spectrum(0, 0, 'R', 'STATUS')
+        p.at_spectrum(0, last - start - 21, 'R', 'STATUS')
+        p.at_spectrum(0, last - start - 11, 'W', 'CONTROL', 0x8)
+        p.at_spectrum(0, last - start + final - 1, 'W', 'CONTROL', 0x8)
+        p.at_spectrum(0, last - start + 19, 'R', 'STATUS')
+        p.at_spectrum(60, 5, 'stop')
+        p.run(100 + 70 * frame)
+        return control.plan(p.build(), sizes)
+
+    plan = plan_with(0)
+    check(plan.runs[0]['start'] == start, 'same start')
+    reads = _status_reads(plan)
+    check(reads[start + 1] & 0x800, 'START_LOADING set from the cycle after the pulse')
+    check(reads[last - 20] & 0x800 and not reads[last + 20] & 0x800,
+          'START_LOADING around its end %s' % reads)
+    check(list(_arm_lines(plan).items()) == [(start + 61, True), (last - 10, True), (last, True)],
+          'ARM refused up to cycle %d %s' % (last, _arm_lines(plan)))
+    check(len(plan.runs[0]['configs']) == 1 and not plan.commits, 'no commit')
+    plan = plan_with(1)
+    check(not _arm_lines(plan)[last + 1], 'ARM taken after cycle %d' % last)
+    run = plan.runs[0]
+    check([(first, cfg['stokes_shift']) for first, _, cfg in run['configs']] == [(0, 17), (40, 19)],
+          'one commit at spectrum 40 %s' % run['configs'])
+    check(len([e for e in plan.events if e[0] == 'arm refused']) == 2, 'two refusals')
+    check(not plan.late_arms, 'a refused ARM is never late')
+
+
+@test
+def control_start_loading_short_run():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+
+    def plan_with(arm_offset, spectra=2):
+        p = scenario.Scenario()
+        p.coefficients = None
+        p.start(100)
+        p.at_spectrum(spectra - 1, 5, 'stop')
+        p.at_spectrum(spectra - 1, arm_offset, 'W', 'CONTROL', 0x8)
+        p.at_spectrum(spectra - 1, arm_offset - 20, 'R', 'STATUS')
+        p.run(100 + 10 * frame)
+        return control.plan(p.build(), sizes)
+
+    # a run of warm-up spectra only clears START_LOADING in its first idle cycle
+    plan = plan_with(frame + 30)
+    run = plan.runs[0]
+    idle = run['idle']
+    check(idle == run['end_beat'] - 1 + control.WARM_UP_DRAIN, 'idle cycle')
+    offset = idle - (run['start'] + frame)
+    check(_arm_lines(plan_with(offset - 1))[idle], 'ARM in the idle cycle refused')
+    accepted = plan_with(offset)
+    check(not _arm_lines(accepted)[idle + 1] and len(accepted.commits) == 1,
+          'ARM after the idle cycle accepted')
+    reads = _status_reads(plan_with(offset + 19))
+    check(reads[idle] & 0x800, 'set in the idle cycle %s' % reads)
+    reads = _status_reads(plan_with(offset + 20))
+    check(not reads[idle + 1] & 0x800, 'clear after it %s' % reads)
+
+    # a STOP after spectrum 3 leaves the end at spectrum 3 reaching the filterbank
+    plan = plan_with(2 * frame, spectra=5)
+    last = _loading_end(plan.runs[0]['start'], sizes)
+    check(last < plan.runs[0]['idle'], 'spectrum 3 ends it before the drain')
+    offset = last - (plan.runs[0]['start'] + 4 * frame)
+    check(_arm_lines(plan_with(offset - 1, spectra=5))[last], 'ARM in the last cycle')
+    check(not _arm_lines(plan_with(offset, spectra=5))[last + 1], 'ARM after it')
+
+
+@test
+def control_start_loading_pulse_cycle():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+
+    def plan_with(offset):
+        p = scenario.Scenario()
+        p.coefficients = None
+        p.disable_rings()
+        p.write(0, 'PPS_PERIOD', 3000)
+        p.write(0, 'PPS_TOLERANCE', 4)
+        for k in range(8):
+            p.pps(1000 + 3000 * k)
+        p.write(200, 'COMMIT_SPECTRUM_LO', 10)
+        p.start_on_pps(5000)
+        p.at_spectrum(0, offset, 'W', 'CONTROL', 0x8)
+        # held START: its pulse comes in the cycle after the first idle cycle
+        p.at_spectrum(20, 5, 'stop')
+        p.at_spectrum(20, 10, 'W', 'CONTROL', 0x1)
+        p.at_spectrum(0, offset, 'W', 'CONTROL', 0x8, run=1)
+        p.at_spectrum(30, 5, 'stop', run=1)
+        p.run(24000)
+        return control.plan(p.build(), sizes)
+
+    pulse = plan_with(-1)
+    starts = [run['start'] for run in pulse.runs]
+    check(len(pulse.held) == 1 and starts[0] == pulse.offset + 7001, 'starts %s' % starts)
+    arms = _arm_lines(pulse)
+    check(arms == {starts[0]: True, starts[1]: True}, 'ARM in the pulse cycle refused %s' % arms)
+    check(not pulse.commits, 'no commit')
+    before = plan_with(-2)
+    arms = _arm_lines(before)
+    check(arms == {starts[0] - 1: False, starts[1] - 1: False} and len(before.commits) == 2,
+          'ARM in the cycle before the pulse taken with the start %s' % arms)
+    check([c[0] for c in before.runs[0]['configs']] == [0, 10]
+          and [c[0] for c in before.runs[1]['configs']] == [0, 10], 'commits taken by the runs')
+
+
+@test
+def control_start_loading_warm_up_commit_and_reset():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+    # a commit at spectrum 2 gives spectrum 3 a count other than the start's, and
+    # the flag still clears when spectrum 3 reaches the filterbank
+    reads = {}
+    for spectrum in (None, 2):
+        p = scenario.Scenario()
+        p.coefficients = None
+        if spectrum is not None:
+            p.arm(20, spectrum, stokes_shift=18)
+        p.start(100)
+        p.at_spectrum(2, 10, 'R', 'STATUS')
+        p.at_spectrum(20, 10, 'R', 'STATUS')
+        p.at_spectrum(30, 5, 'stop')
+        p.run(100 + 40 * frame)
+        reads[spectrum] = list(_status_reads(control.plan(p.build(), sizes)).values())
+    check([value & 0x800 for value in reads[2]] == [0x800, 0]
+          and [value & 0x800 for value in reads[None]] == [0x800, 0],
+          'START_LOADING with and without a warm-up commit %s' % reads)
+
+    # reset clears the flag
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.start(100)
+    p.reset(100 + 2 * frame)
+    p.read(100 + 2 * frame + 60, 'STATUS')
+    p.run(100 + 4 * frame)
+    reads = _status_reads(control.plan(p.build(), sizes))
+    check(list(reads.values()) == [0], 'cleared by reset %s' % reads)
+
+
+@test
+def control_poll_until_loaded():
+    from kfs_model import control, scenario
+    from kfs_model.common import Sizes
+    sizes = Sizes(10)
+    frame = sizes.frame_cycles
+    p = scenario.Scenario()
+    p.coefficients = None
+    p.start(100)
+    p.poll('loaded', 0, 20, 'START_LOADING', every=16)
+    p.after_poll('loaded', 4, 'arm', 40, stokes_shift=19)
+    p.after_poll('loaded', 20, 'R', 'STATUS')
+    p.at_spectrum(60, 5, 'stop')
+    p.run(100 + 70 * frame)
+    plan = control.plan(p.build(), sizes)
+    start = plan.runs[0]['start']
+    last = _loading_end(start, sizes)
+    reads = sorted(_status_reads(plan).items())
+    polled = reads[:-1]
+    check(all(value & 0x800 for _, value in polled[:-1]) and not polled[-1][1] & 0x800,
+          'poll ends with its first clear read %s' % polled)
+    check(polled[-2][0] <= last < polled[-1][0] and polled[-1][0] - polled[-2][0] == 16,
+          'poll reads every 16 cycles around cycle %d %s' % (last, polled[-2:]))
+    arms = _arm_lines(plan)
+    check(list(arms.values()) == [False] and min(arms) > polled[-1][0], 'ARM after the poll')
+    check(reads[-1][1] & 0x820 == 0x20, 'commit pending after the poll %s' % (reads[-1],))
+    check([c[0] for c in plan.runs[0]['configs']] == [0, 40], 'commit at 40')
 
 
 # TABLE WINDOWS
