@@ -57,9 +57,58 @@ module kfs_integrator_checker
                    pass_first & ~release_s1.fresh & release_s1.integ_first |-> counting_q[block])
   else $error("dump of an integration that never started");
 
+  // DUMP SOURCE
+  // A dump beat leaves three cycles after its release beat. It must belong to
+  // an integration whose first pass was seen in this run, so a fresh
+  // integration is never dumped, and record beat n must carry beat n of the
+  // blocks 0 to 15 in turn.
+  localparam int unsigned PASS_BEAT_W = log2_block_cycles(LOG2_POINTS);
+  localparam int unsigned DUMP_DELAY = 3;
+
+  typedef struct packed {
+    logic                           dump;
+    logic [LOG2_CHANNEL_BLOCKS-1:0] block;
+    logic [PASS_BEAT_W-1:0]         beat;
+  } dump_source_t;
+
+  logic pass_dump_q;
+  logic pass_dump;
+  logic [PASS_BEAT_W-1:0] pass_beat_q;
+  dump_source_t source;
+  dump_source_t source_q[1:DUMP_DELAY];
+
+  assign pass_dump = pass_first ? release_s1.integ_first & counting_q[block] : pass_dump_q;
+  assign source = '{
+          dump: release_s1.valid & pass_dump,
+          block: block,
+          beat: release_s1.pass_start ? '0 : pass_beat_q + 1'b1
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_dump_q <= 1'b0;
+      pass_beat_q <= '0;
+      for (int s = 1; s <= DUMP_DELAY; s++) begin
+        source_q[s] <= '0;
+      end
+    end else begin
+      if (release_s1.valid) begin
+        pass_dump_q <= pass_dump;
+        pass_beat_q <= source.beat;
+      end
+      source_q[1] <= source;
+      for (int s = 2; s <= DUMP_DELAY; s++) begin
+        source_q[s] <= source_q[s-1];
+      end
+    end
+  end
+
   // RECORD STREAM
   logic open_q;
   int unsigned beats_q;
+  int unsigned record_beat;
+
+  assign record_beat = dma_ctrl.record_start ? 0 : beats_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,5 +135,15 @@ module kfs_integrator_checker
                    dma_ctrl.valid & dma_ctrl.record_end
                    |-> (dma_ctrl.record_start ? 1 : beats_q + 1) == RECORD_BEATS)
   else $error("record of the wrong length");
+
+  a_dump_started :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl.valid |-> source_q[DUMP_DELAY].dump)
+  else $error("dump of a fresh integration of block %0d", source_q[DUMP_DELAY].block);
+
+  a_dump_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_ctrl.valid
+                   |-> record_beat == 32'({source_q[DUMP_DELAY].block, source_q[DUMP_DELAY].beat}))
+  else $error("record beat %0d from block %0d", record_beat, source_q[DUMP_DELAY].block);
 
 endmodule

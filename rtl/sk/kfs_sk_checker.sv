@@ -114,6 +114,61 @@ module kfs_sk_checker
                    ctrl_s13.valid & ctrl_s13.release_pass |-> queue_count_q != 0)
   else $error("release beat without a queued pass");
 
+  // RELEASE PASSES
+  // A release pass runs from its pass_start to its pass_end on consecutive
+  // beats of one block, and the release passes of one frame rise in block
+  // order.
+  logic release_beat;
+  logic release_open_q;
+  logic release_seen_q;  // a release pass began earlier in this frame
+  logic [LOG2_CHANNEL_BLOCKS-1:0] release_block_q;
+  int unsigned release_beats_q;
+
+  assign release_beat = ctrl_s13.valid & ctrl_s13.release_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_open_q  <= 1'b0;
+      release_seen_q  <= 1'b0;
+      release_block_q <= '0;
+      release_beats_q <= 0;
+    end else begin
+      release_open_q <= release_beat & ~ctrl_s13.pass_end;
+      if (ctrl_s13.valid && ctrl_s13.frame_start) begin
+        release_seen_q <= release_beat;
+      end else if (release_beat) begin
+        release_seen_q <= 1'b1;
+      end
+      if (release_beat) begin
+        release_block_q <= ctrl_s13.block;
+        release_beats_q <= ctrl_s13.pass_start ? 1 : release_beats_q + 1;
+      end
+    end
+  end
+
+  a_release_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_open_q
+                   |-> release_beat & !ctrl_s13.pass_start & (ctrl_s13.block == release_block_q))
+  else $error("release pass of block %0d cut or overlapped", release_block_q);
+
+  a_release_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_beat & !release_open_q |-> ctrl_s13.pass_start)
+  else $error("release beat without its pass start");
+
+  a_release_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_beat & ctrl_s13.pass_end
+                   |-> (ctrl_s13.pass_start ? 1 : release_beats_q + 1) == PASS_BEATS)
+  else $error("release pass of the wrong length");
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_beat & ctrl_s13.pass_start & !ctrl_s13.frame_start & release_seen_q
+                   |-> ctrl_s13.block > release_block_q)
+  else $error("release pass of block %0d after block %0d", ctrl_s13.block, release_block_q);
+
   // RAM PORT
   // A read meets a pending write only right after a quick restart.
   int unsigned since_restart_q;
@@ -148,5 +203,23 @@ module kfs_sk_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    sum_read_q & ctrl_write_q.valid & ctrl_write_q.beat_odd & ctrl_write_q.active |-> run_start | (since_restart_q < 16))
   else $error("SK RAM read and write meet within a run");
+
+  // The mask write sits one stage after the bound ctrl_s13 and is checked a
+  // cycle late in the same way
+  kfs_sk_ctrl_t ctrl_s14_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the write fields are checked
+  kfs_sk_ctrl_t mask_write_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    ctrl_s14_q   <= ctrl_s13;
+    mask_write_q <= ctrl_s14_q;
+  end
+
+  a_mask_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sum_read_q & mask_write_q.valid & mask_write_q.beat_odd & mask_write_q.release_pass
+                   |-> run_start | (since_restart_q < 16))
+  else $error("mask RAM read and write meet within a run");
 
 endmodule
