@@ -93,12 +93,28 @@ every pass of the old run. No record of the new run starts before its own
 block 0 dumps a complete integration, so a record never mixes parameter sets
 and never holds stale words.
 
+An integration whose block 0 dump has not begun by the restart spectrum A, or
+by the end of the run, is discarded without a count. It never reaches the
+DMA, so neither STAT_DROPPED0 nor the next header's ``drop_count`` includes it.
+Block 0 begins the dump of record r with the release pass in spectrum
+B_r + L + M, and block 15 releases the last SK block of integration r in the
+pass of spectrum B_r + 31L/16. For L > M the dump therefore starts before the
+record is complete, and a restart or a stop during the dump aborts it and
+counts it. For L = M a restart with A from B_r + 31L/16 + 1 to B_r + 2L
+discards a complete record without a count. These are L/16 spectra, 192 to
+195 for the record with base 67 at L = M = 64 when the run starts at spectrum
+3 (the ``commit_before_dump`` case). A stop loses the record in the same way
+when the last spectrum of the run is from B_r + 31L/16 to B_r + 2L - 1.
+
 Header
 ------
 
-The header is built during the record's 16 dumps and is held on
-``integrator_dma_header`` from the ``record_end`` beat until the next record
-starts. Fields the DMA fills (``record_type``, ``version``,
+The header is built during the record's 16 dumps. Each dump pass updates
+it two cycles before the pass's first dump beat leaves, so it is final two
+cycles before block 15's first dump beat and stays unchanged until two cycles
+before the next ``record_start`` beat, when the next record reloads it. The
+DMA samples it on the ``record_end`` beat only, which always lies inside this
+interval. Fields the DMA fills (``record_type``, ``version``,
 ``magic``, ``length``, ``drop_count``) are sent as zero, as are ``format``,
 ``masked_channels`` and ``reserved_15``.
 
@@ -132,13 +148,18 @@ Calibration with the noise diode
 --------------------------------
 
 A record can be split into diode-on and diode-off data with
-``block_word[c].diode_on_spectra`` and ``block_word[c].blanked_blocks``. The
-spectra integrated by block c are L - M.``blanked_blocks[c]`` minus the
-flagged spectra of each channel, and ``diode_on_spectra`` of them had the
-diode on. For calibration, each diode state should start at a record base and
-last at least 2L spectra. Record r spans B_r to B_r + 31L/16 - 1 over its 16
-blocks, so this guarantees records that see one diode state only, apart from
-the transition spectra, which blank their SK blocks.
+``block_word[c].diode_on_spectra`` and ``block_word[c].blanked_blocks``. A
+channel of block c with flag count f integrated
+L - M.(``blanked_blocks[c]`` + f) spectra. When f = 0, ``diode_on_spectra`` of
+them had the diode on. When f > 0 the record does not say how many of the
+flagged spectra had the diode on, so the channel's diode-on count is at least
+``diode_on_spectra`` - M.f and at most ``diode_on_spectra``. It is exact when
+every unblanked SK block of the integration saw the same diode state.
+
+For calibration, each diode state should start at a record base and last at
+least 2L spectra. Record r spans B_r to B_r + 31L/16 - 1 over its 16 blocks,
+so this guarantees records that see one diode state only, apart from the
+transition spectra, which blank their SK blocks.
 
 Busy
 ----
@@ -152,9 +173,11 @@ Checker
 
 ``kfs_integrator_checker`` asserts that every integration of a channel block
 gets exactly L/M release passes before its dump (count invariant), that dumps
-of one record come in block order 0 to 15 without interleaving, that record
-beats stay inside record_start and record_end, that abort only ends an open
-record, and that no dump leaves for a fresh integration.
+of one record come in block order 0 to 15 without interleaving (record beat n
+carries pass beat n mod N/128 of block floor(128n/N)), that record beats stay
+inside record_start and record_end, that abort only ends an open record, and
+that no dump leaves for a fresh integration (every dump beat comes from an
+integration whose first release pass the checker saw in the same run).
 
 Tests
 -----

@@ -550,6 +550,16 @@ because the run ended before spectrum A reached the filterbank. The commit
 completes in the cycle this holds. IRQ_STATUS.COMMIT_DONE, COMMIT_PENDING and
 COMMIT_TAKEN show it from the next cycle.
 
+On ring 0 the commit aborts the record whose dump is open when spectrum A
+reaches the integrator, and the DMA counts it in STAT_DROPPED0 and in the
+``drop_count`` of the next published header. Integrations whose block 0 dump
+has not begun by A are discarded without a count, because they never reach
+the DMA. For L > M such an integration is never complete. For L = M the dump
+of the record with base B begins in spectrum B + 2L, while the record is
+complete after spectrum B + 31L/16, so a commit with A from B + 31L/16 + 1 to
+B + 2L discards a complete record that no counter or header shows (Long
+integrator note, Dump and record).
+
 While COMMIT_PENDING is set, every shadow write is refused and a further ARM
 is refused. COMMIT_SPECTRUM may still be written, and it has no effect on the
 pending commit.

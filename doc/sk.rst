@@ -220,6 +220,14 @@ For each channel:
 ``sk_ctrl_flagged_event`` is the number of channels with ``flagged`` = 1 in the
 current release beat (0 to 4), and is 0 on other cycles.
 
+The release pass of an SK block belongs to spectrum s_end + 1. When that
+spectrum is the restart spectrum A, or lies past the last spectrum of the run,
+the block is not released, although all its spectra were summed. Its
+integration is lost with the other open ones of the old run, and the
+integrator counts nothing for it. Because a record is dumped only by the
+first release of the next integration, with L = M a complete record can be
+lost in the same way (Long integrator note, Dump and record).
+
 Release stream
 --------------
 
@@ -299,9 +307,11 @@ Checker
 asserts that every spectrum reaches each channel block exactly once and in
 order within a run (per block, spectrum numbers of consecutive passes differ
 by 1), that passes come in block order with N/128 beats each, that release
-passes are whole, in block order and never overlap, that a read and a write of
-the same RAM never meet within a run, and that the pass queue never
-overflows.
+passes are whole, in block order and never overlap, that the write slots of
+the sum RAM and the mask RAM never meet a read within a run, and that the
+pass queue never overflows. The release checks watch the control at the last
+stage before the output register, and the RAM checks compare the stage and
+beat parity of each write slot with the reads.
 
 Tests
 -----
