@@ -505,3 +505,13 @@ WLAST, because responses on one AXI ID carry no name.
      - Filterbank unit test, broken spectra followed by a run 25 to 27
        cycles later at 8 bits. A scratch copy with the gap at 5 fires
        ``a_break_gap``.
+   * - With L = M, a commit or stop within the L/16 spectra after the last
+       SK block of a record ends (A from B + 31L/16 + 1 to B + 2L for the
+       record with base B) lost that complete ring 0 record without a
+       count, because its dump begins only at B + 2L.
+     - minor
+     - None in the RTL yet. The SK and Long integrator notes and the
+       interface note (Commit) state the loss, and the README lists it as a
+       known issue, because the design plan asks for the losses of a commit
+       to be counted in the next header.
+     - Top-level case ``commit_before_dump`` (A = 194 with L = M = 64).
