@@ -1,11 +1,18 @@
 import importlib.util
 import os
+import random
 
 from . import regs
 
 DEFAULT_SIZE_LOG2 = 10
 FAULT_KINDS = ('aw_cycle', 'wlast_cycle', 'before_wlast', 'duplicate_idle', 'duplicate_busy',
                'exokay', 'bid', 'stray', 'stray_aw', 'slverr_exokay')
+
+
+def case_seed(value):
+    """KFS_CASE_SEED replaces every seed of a case, to run it on seeds CI never uses."""
+    override = os.environ.get('KFS_CASE_SEED')
+    return int(override) if override else value
 
 
 class Scenario:
@@ -39,7 +46,15 @@ class Scenario:
         self.log2_points = log2_points
 
     def seed(self, value):
-        self.seed_value = value
+        self.seed_value = case_seed(value)
+
+    def draw(self, value):
+        """Random generator for the case's own choices, reseeded like seed()."""
+        return random.Random(case_seed(value))
+
+    @property
+    def reseeded(self):
+        return 'KFS_CASE_SEED' in os.environ
 
     @property
     def points(self):

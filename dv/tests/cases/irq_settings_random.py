@@ -1,6 +1,3 @@
-import random
-
-
 def scenario(p):
     p.size(10)
     p.seed(155)
@@ -13,7 +10,7 @@ def scenario(p):
 
     # Ring 1 publishes about once a spectrum, so settings written at random
     # cycles meet counts and timers at, below and above their limits.
-    draw = random.Random(155)
+    draw = p.draw(155)
     cycle = 100 + 8 * p.frame_cycles
     end = 100 + 220 * p.frame_cycles
     while cycle < end:
@@ -27,7 +24,8 @@ def scenario(p):
             p.read(cycle + 4, 'IRQ_STATUS')
             p.write(cycle + 4, 'IRQ_STATUS', 0x3)
         cycle += draw.randrange(20, 300)
-    p.expect_setting_requests(12)
+    # The count belongs to the default draw, and other seeds may give fewer
+    p.expect_setting_requests(1 if p.reseeded else 12)
     p.at_spectrum(230, 40, 'stop')
     p.run(100 + 260 * p.frame_cycles)
     return p.build()

@@ -1,8 +1,5 @@
-import random
-
-
 def scenario(p):
-    rng = random.Random(2026)
+    rng = p.draw(2026)
     p.size(10)
     p.seed(118)
     p.noise(rms=rng.choice([16, 20, 28]))
