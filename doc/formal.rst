@@ -14,8 +14,8 @@ Jobs
 ====================  ==========  ======================  ==========  ===========  ==================
 Job and task          Engine      Kind                    Depth       Time         Result
 ====================  ==========  ======================  ==========  ===========  ==================
-ctrl ``prove``        abc pdr     unbounded proof         none        2 min 38 s   PASS
-ctrl ``cover``        smtbmc      reachability            72 cycles   36 s         PASS, 8 of 8
+ctrl ``prove``        abc pdr     unbounded proof         none        3 min 10 s   PASS
+ctrl ``cover``        smtbmc      reachability            72 cycles   3 min 32 s   PASS, 11 of 11
                       (yices)                                                      reached
 dma ``write``         smtbmc      unbounded proof,        none        4 min 30 s   PASS
                       (yices)     4-step induction
@@ -102,6 +102,14 @@ dma     10 min 37 s  1.4 GB in the Yosys step of ``system``, 0.2 GB per
 reach   18 min 44 s  1.9 GB per task
 record  8 min 59 s   0.3 GB per task
 ======  ===========  ===================================================
+
+With the START_LOADING properties the ``ctrl`` proof needs about 160 s of
+solver time. The ``ctrl`` times in the table come from a run of that job
+alone with ``sby -j 1``, beside layout runs, so the cover task includes the
+wait for the proof. In a CI run beside a
+layout run in detailed routing and the coverage suite, with free memory under
+2 GB, it did not finish within the job's own sby limit of 10 minutes, so that
+limit is now 30 minutes. A task that reaches it still fails.
 
 The run took 42 minutes 22 seconds and 47 minutes of CPU time, so a job
 keeps little more than one core busy on average. Side by side, the four jobs

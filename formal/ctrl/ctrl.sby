@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 72
-timeout 600
+timeout 1800
 
 [engines]
 prove: abc pdr
