@@ -81,9 +81,9 @@ table ``cover``       smtbmc      reachability, the       16 cycles   7 s       
 ``formal/run.sh`` starts the six jobs together, each with its own 60-minute
 limit, and sby runs at most two processes of one job at a time (``sby -j 2``,
 ``FORMAL_JOBS``), so the whole run uses at most twelve. The times in the table
-for ``ctrl``, ``dma``, ``record`` and ``reach`` come from an earlier run of
-``make ci``, in which those four jobs ran one after another and took 40
-minutes 46 seconds. The ``pair`` and ``table`` times come from runs of those
+for ``dma``, ``record`` and ``reach`` come from an earlier run of ``make ci``,
+in which those jobs and ``ctrl`` ran one after another and took 40 minutes 46
+seconds. The ``pair`` and ``table`` times come from runs of those
 jobs alone, given in their sections. Each is the elapsed time sby reports
 for the task, so it includes building the model and waiting for a slot. The
 ``reach`` tasks take the longest, because the search unrolls the whole

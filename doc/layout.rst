@@ -355,14 +355,14 @@ the check. Every row passed
      - 499
      - pass
    * - ``kfs_ctrl:10``
-     - 15,525, 15,745
+     - 15,065, 15,285
      - 0
-     - 385.4
-     - 735.5
-     - 76.3
-     - 31.0
+     - 420.8
+     - 764.0
+     - 77.1
+     - 36.5
      - 0
-     - 6,991
+     - 1,700
      - pass
    * - ``kfs_fft_frame:10``
      - 5,985, 6,135
@@ -564,6 +564,16 @@ the check. Every row passed
      - 19.9
      - 0
      - 1,295
+     - pass
+   * - ``kfs_sk_control:10``
+     - 26,165, 30,548
+     - 0
+     - 1,201.5
+     - 1,503.2
+     - 43.4
+     - 1.9
+     - 0
+     - 5,024
      - pass
 
 Every row is from the RTL and constraint file of this tree. The rows of

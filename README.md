@@ -234,6 +234,16 @@ of the design.
   taken as the later burst's response, and until a response is found
   illegal a record may be published before its last words are written. No
   AXI4 master with one ID can see this.
+- With L = M, a commit or stop can lose a complete ring 0 record without a
+  count. The record with base B is complete after spectrum B + 31L/16, but
+  its dump begins only at B + 2L, so a commit with A from B + 31L/16 + 1 to
+  B + 2L discards it, and neither STAT_DROPPED0 nor the next header's
+  drop_count includes it, although the design plan asks for the losses of a
+  commit to be counted in the next header. `commit_before_dump` pins the
+  present behaviour (Long integrator note, Dump and record).
+- An ARM is refused for about five frames after a start (STATUS.START_LOADING,
+  interface note, Commit), so the earliest spectrum that a commit made after
+  a start can name is about 6 at full size.
 - The mutant table has 36 rows. Its first draw gave 18 of 30 rows in control
   logic, rows may not leave the table, so six data rows were drawn to bring
   it to half.
