@@ -575,14 +575,26 @@ the check. Every row passed
      - 0
      - 5,024
      - pass
+   * - ``kfs_filterbank:10``
+     - 33,052, 34,210
+     - 0
+     - 691.8
+     - 1,392.9
+     - 56.6
+     - 7.2
+     - 0
+     - 5,026
+     - pass
 
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
 ``kfs_twiddle``, ``kfs_sk_eval`` and ``kfs_fft_lane_index`` come from earlier
 runs on the same RTL of those pieces. ``kfs_ctrl`` and ``kfs_fft_frame`` were
-laid out again after their RTL changed (the AXI_HALTED status bit, and the
-busy output of the FFT). The routed ``kfs_ctrl`` netlist leaves reset with
-every control output known in Icarus (``syn/netlist_xcheck``).
+laid out again after their RTL changed (the START_LOADING refusal of an ARM,
+and the busy output of the FFT). The routed ``kfs_ctrl`` netlist of that run
+passes ``commit_running`` and ``irq_count`` against the model and leaves
+reset with every control output known in Icarus (``syn/netlist_test``,
+Netlist tests note).
 
 The lane stages with ``STAGE`` 1 to 6 and ``kfs_rst_sync`` were laid out in the
 latest set of runs, with two threads each and up to four pieces side by
@@ -604,37 +616,56 @@ timing of the same layout with the current constraint file. Its worst setup
 path runs from the ``data_in`` port into the first partial product register
 (``im_re_s1``).
 
-Failed
-------
+Second attempts
+---------------
 
-``kfs_sk_control:10`` failed its first attempt. Every net is routed, the
-router reports no DRC violation and setup holds at both corners (+1,194.3 ps
-at WC, +1,509.2 ps at BC), as does hold at WC (+37.8 ps), but hold at BC is
--5.3 ps on three paths. Each runs from a write-data flop of the SK sum RAM
-(``u_sum_ram.g_macros.group_wdata_q``) straight into the ``wd_in`` pin of a
-``fakeram7_64x21`` macro, whose clock pin sits 10 ps later on the tree than
-the flop's and whose library hold time is 50 ps. Hold repair ran after clock
-tree synthesis and global routing on estimated wires and was not repeated on
-the routed wires. The piece grew from 18,720 cells after synthesis to 26,165
-placed and 29,554 final, most of it hold buffers, took 7,598 s (including a
-6-minute pause for memory) and peaked at 10.5 GB. The next attempt is to
-repair hold with a margin (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which
-changes no timing constraint.
+``kfs_sk_control:10`` failed its first attempt on hold at the fast corner.
+Every net was routed, the router reported no DRC violation and setup held
+at both corners (+1,194.3 ps at WC, +1,509.2 ps at BC), as did hold at WC
+(+37.8 ps), but hold at BC was -5.3 ps on three paths. Each ran from a
+write-data flop of the SK sum RAM (``u_sum_ram.g_macros.group_wdata_q``)
+straight into the ``wd_in`` pin of a ``fakeram7_64x21`` macro, whose clock
+pin sits 10 ps later on the tree than the flop's and whose library hold time
+is 50 ps. The flow repairs hold after clock tree synthesis and global
+routing, on estimated wires, and not after detailed routing. For the second
+attempt ``syn/config.mk`` has the pieces that write RAM macros repair hold to
+10 ps (``HOLD_SLACK_MARGIN``), which changes no timing constraint, and the
+piece passed with +1.9 ps at BC (row above). It took 5,024 s with four
+threads, including a 20-minute pause for memory, and peaked at 11.1 GB.
+
+``kfs_ctrl`` was laid out again after its RTL changed (the START_LOADING
+refusal of an ARM), and its row is that run. ``kfs_filterbank`` ran with four
+threads beside ``kfs_integrator`` and a CI run, took 5,026 s including a
+20-minute pause for memory, and peaked at 12.0 GB. Its worst hold path at BC
+(+7.2 ps) is, like those of ``kfs_sk_control``, into a RAM macro.
 
 Not run
 -------
 
-These 7 pieces of ``PNR_PIECES`` have no layout yet: ``kfs_integrator``,
-``kfs_filterbank``, ``kfs_separate`` at 13, the lane stage with ``STAGE`` 0,
-both ``kfs_dma_ring`` pieces and ``kfs_pfb_memory``. No attempt counts for any of them. The runs of
-``kfs_pfb_memory`` ended twice in detailed routing without a result: once
-killed by the kernel when memory ran out at 9.3 GB beside three other
-pieces, and once stopped at 7.3 GB to keep two other pieces within memory.
-The earlier runs of ``kfs_integrator`` ended in detailed routing, the first
-out of memory and the second stopped to free memory for other work.
+These 6 pieces of ``PNR_PIECES`` have no layout yet: ``kfs_integrator``,
+``kfs_separate`` at 13, the lane stage with ``STAGE`` 0, both
+``kfs_dma_ring`` pieces and ``kfs_pfb_memory``. No attempt counts for
+any of them, because every run so far ended without a result for lack of
+memory or machine time:
+
+- ``kfs_integrator`` ran into detailed routing three times. The latest run
+  was killed by the kernel at 13.0 GB in the fourth iteration of detailed
+  routing (464 violations left), beside another layout run and a CI run, and
+  the two before ended the same way or were stopped to free memory.
+- ``kfs_pfb_memory`` was killed by the kernel once, stopped by hand once, and
+  in the latest run stopped by hand after 18 iterations of detailed routing
+  at 10.4 GB, to let two other runs finish. That run still had about 1,100
+  violations, most of them shorts on M4 where nets of one RAM macro are
+  routed over a neighbouring macro with the 2 µm halo, so its next run
+  should have a wider macro halo.
+- ``kfs_dma_ring`` with ``RING`` 1 was stopped by hand in global routing to
+  free the machine for a CI run.
+- ``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13 and the lane stage with
+  ``STAGE`` 0 did not start.
 
 Detailed routing sets the memory. ``kfs_sk_control`` and ``kfs_pfb_memory``,
-whose RAM macros widen the die, need about 10 GB, a lane stage of 11,000 to
+whose RAM macros widen the die, need 10 to 11 GB, ``kfs_integrator`` more
+than 13 GB, a lane stage of 11,000 to
 15,600 cells 3.6 to 5.4 GB, and ``kfs_ingress`` (34,000 cells) peaked at
 11.9 GB. The 42,000 to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0
 of ``kfs_dma`` at 13) must run alone.

@@ -123,7 +123,7 @@ initial state on fixed seeds.
 | Integration count per channel, 2^10 | L minus M times the channel's flagged blocks (blanked blocks also subtract) | exact in every record of `count` and `long` (`sk_integrator_unit`), and `kfs_integrator_checker` asserts L/M release passes per integration in every run | `make coverage` |
 | Filterbank, 2^10 | Stokes I over C = 1 to 64 channels and S = 1 to 256 spectra, gain and offset, 8, 4 or 2 bits, latest kurtosis mask | every record matches the model in `fb_wide` (C = 64, S = 256, 8 bits), `square_overflow` (4 bits), `test_source` (2 bits), `random_config` and `filterbank_unit` | `make coverage` |
 | Output DMA, 2^10 | 32 writes outstanding, interrupts coalesced per ring | 32 bursts outstanding in `outstanding_limit` and never more (`a_outstanding_max` in every run, also proved by `make formal`), ring interrupts on the pin to the cycle in `irq_count`, `irq_timeout`, `irq_settings` and `irq_settings_random` | `make coverage` |
-| Control, 2^10 | shadow registers committed together at an armed spectrum, start on PPS, PPS latching, noise diode with blanking, statistics counters | `commit_running`, `commit_each`, `late_arm`, `pps_start_early`, `pps_start_late`, `pps_headers`, `diode_schedule` and `taint_first_block` pass, and all 14 counters match the model at the end of every top-level run | `make coverage` |
+| Control, 2^10 | shadow registers committed together at an armed spectrum, start on PPS, PPS latching, noise diode with blanking, statistics counters | `commit_running`, `commit_each`, `late_arm`, `arm_after_start`, `arm_start_pulse`, `pps_start_early`, `pps_start_late`, `pps_headers`, `diode_schedule` and `taint_first_block` pass, and all 14 counters match the model at the end of every top-level run | `make coverage` |
 | Spectrum order at each channel block | every spectrum reaches each block exactly once and in order | asserted by `kfs_sk_checker` in every top-level run and in `sk_integrator_unit`, with no failure | `make coverage` |
 | Corner cases, 2^10 | tones at DC and N/2, full-scale square wave, armed changes while running, PPS missing or doubled, ring full across several integrations, reset mid-spectrum | `tones_dc_nyquist`, `square_overflow`, `commit_running`, `commit_each`, `commit_m_range`, `pps_missing`, `pps_doubled`, `ring_full`, `ring_full_both` and `reset_mid_spectrum` pass | `make coverage` |
 | Reset, 2^10 | reset alone, in mid-traffic, and an access in the first cycle after it ends | `reset_first_cycle` (accesses in the first cycle after `rst_n` rises and after the internal reset releases), `reset_mid_spectrum`, `halt_reset_running` and the reset probe pass, as do the reset cases of the ingress, PFB, separation, DMA and control unit tests | `make coverage` |
@@ -136,8 +136,8 @@ initial state on fixed seeds.
 | Planted faults, the 36 rows of `dv/mutants/mutants.tsv` (18 control, 18 data) | every one caught, at most two waived as equivalent | 35 of 36 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity | every task passes, a bounded one with its depth | 28 of 28 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), and every table answer within its unit's bound. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 29 min 4 s for `.ci/run` on a clean clone, beside three layout runs at lower priority (formal 24 min 55 s beside the rest) | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 28 of 36 pieces pass, all at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_ctrl` (15,745 cells, setup +385.4/+735.5 ps, hold +76.3/+31.0 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. `kfs_sk_control` fails hold at BC by 5.3 ps (first attempt), and 7 pieces are not laid out (see Known issues) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, and the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build) pass one case against the model and the reset check. `kfs_integrator` and `kfs_filterbank` pass the reset check, and they, `kfs_ctrl` and `kfs_ingress` passed their cases in an earlier run on their present RTL (`kfs_ctrl` and `kfs_ingress` the reset check too). No netlist of `kfs_top` as one block exists | `make netlist` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 30 of 36 pieces pass, all at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. 6 pieces are not laid out (see Known issues) | `make pnr` |
+| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check. `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the final `make ci` run on this tree. The
@@ -197,17 +197,15 @@ of the design.
 
 ## Known issues
 
-- Layout sign-off covers 28 of the 36 pieces of `PNR_PIECES`
-  (`doc/layout.rst`, Results, Failed and Not run). `kfs_sk_control` failed
-  its first attempt on hold at the fast corner, -5.3 ps on three paths from
-  write-data flops into an SK sum RAM macro (setup +1,194.3/+1,509.2 ps,
-  hold +37.8 ps at WC, DRC 0, every net routed). The other 7 have no layout
-  yet: `kfs_integrator`, `kfs_filterbank`, `kfs_separate` at 13, the lane
-  stage with `STAGE` 0, both DMA rings and `kfs_pfb_memory`, whose two runs
-  here ended in detailed routing for lack of memory and count as no attempt.
-  Two pieces of about 21,000 cells took 22 minutes each with four threads,
-  alone on the machine, and a piece with RAM macros needs about 10 GB in
-  detailed routing.
+- Layout sign-off covers 30 of the 36 pieces of `PNR_PIECES`
+  (`doc/layout.rst`, Results, Second attempts and Not run). The other 6 have
+  no layout yet: `kfs_integrator`, `kfs_separate` at 13, the lane stage with
+  `STAGE` 0, both DMA rings and `kfs_pfb_memory`. Their
+  runs here ended for lack of memory or machine time and count as no
+  attempt. A piece with RAM macros needs 10 to 13 GB in detailed routing, so
+  at most two run side by side on this machine, and `kfs_pfb_memory` still
+  had about 1,100 routing violations (shorts over a neighbouring macro) when
+  it was stopped.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
