@@ -101,12 +101,16 @@ tests at a time and the mutants with four workers.
 In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
-The last run of ``.ci/run`` on a clean clone of this tree, with three layout
-runs beside it at ``nice -n 10``, passed every step in 1,744 s (29 minutes
-4 seconds): lint 29 s, elab 47 s, coverage 1,131 s (the top-level suite
-1,128 s, 77 of 77 runs, and ``ram_unit`` 655 s of it), mutants 535 s (35 of
-36 caught and the survivor proved equivalent, see Mutants below) and formal
-24 minutes 55 seconds beside them, all 28 tasks passing.
+The last run of ``.ci/run`` on a clean clone of this tree passed every step
+in 2,242 s (37 minutes 22 seconds), with one layout run in detailed routing
+beside it for its first 20 minutes: lint 55 s, elab 58 s, coverage 1,604 s
+(the top-level suite 1,599 s, 84 of 84 runs, and ``ram_unit`` 1,090 s of
+it), mutants 520 s (35 of 36 caught and the survivor proved equivalent, see
+Mutants below) and formal beside them, all 28 tasks passing. A run before it
+the same day, beside two layout runs that held free memory under 2 GB, failed
+on two time limits: the coverage build of the control unit test passed its
+600 s limit (it takes about 8 minutes on a loaded machine), and the ``ctrl``
+proof its 10-minute sby limit. Both limits were raised (900 s and 30 minutes).
 
 An earlier rehearsal, beside layout runs, a netlist build and a full-size
 timing run, took 64 minutes 49 seconds. There the formal task ``reach1`` ran
@@ -173,23 +177,23 @@ The run of ``make coverage`` in the last ``.ci/run`` gives:
 Unit        Lines               Branches
 ==========  ==================  ==================
 common      64/66 (97.0%)       16/18 (88.9%)
-ctrl        488/494 (98.8%)     206/209 (98.6%)
+ctrl        499/505 (98.8%)     208/211 (98.6%)
 dma         614/618 (99.4%)     278/283 (98.2%)
 fft         332/336 (98.8%)     106/106 (100.0%)
-filterbank  386/386 (100.0%)    123/125 (98.4%)
-ingress     631/649 (97.2%)     363/384 (94.5%)
+filterbank  386/386 (100.0%)    124/125 (99.2%)
+ingress     632/649 (97.4%)     364/384 (94.8%)
 integrator  138/138 (100.0%)    34/34 (100.0%)
 pfb         154/154 (100.0%)    36/36 (100.0%)
 separate    164/164 (100.0%)    51/51 (100.0%)
 sk          330/330 (100.0%)    94/94 (100.0%)
 stokes      123/124 (99.2%)     33/34 (97.1%)
-**total**   3424/3459 (99.0%)   1340/1374 (97.5%)
+**total**   3436/3470 (99.0%)   1344/1376 (97.7%)
 ==========  ==================  ==================
 
 The twiddle tables are now one constant per entry bit, so they hold far fewer
 points than before. Without the two generated constant tables
 (``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
-reaches 3177/3190 lines (99.6%) and 1102/1118 branches (98.6%).
+reaches 3188/3201 lines (99.6%) and 1105/1120 branches (98.7%).
 
 Both totals pass the 90% mark, and ``make coverage`` passes. One cover point,
 ``filterbank_record_aborted``, is reached only in the filterbank unit test,
