@@ -87,24 +87,35 @@ interleave, because block 15's dump of record r precedes block 0's dump of
 record r+1 by at least L/16 spectra.
 
 A restart or a stop ends an open record with a one-cycle ``abort`` (with
-``valid`` low), so the DMA drops it whole. The integrator takes this from
+``valid`` low), so the DMA drops it whole. A complete record whose dump has
+not begun is counted as below. The integrator takes this from
 the ``restart`` and ``stop`` pulses of the release stream, which come after
 every pass of the old run. No record of the new run starts before its own
 block 0 dumps a complete integration, so a record never mixes parameter sets
 and never holds stale words.
 
-An integration whose block 0 dump has not begun by the restart spectrum A, or
-by the end of the run, is discarded without a count. It never reaches the
-DMA, so neither STAT_DROPPED0 nor the next header's ``drop_count`` includes it.
-Block 0 begins the dump of record r with the release pass in spectrum
-B_r + L + M, and block 15 releases the last SK block of integration r in the
-pass of spectrum B_r + 31L/16. For L > M the dump therefore starts before the
-record is complete, and a restart or a stop during the dump aborts it and
-counts it. For L = M a restart with A from B_r + 31L/16 + 1 to B_r + 2L
-discards a complete record without a count. These are L/16 spectra, 192 to
-195 for the record with base 67 at L = M = 64 when the run starts at spectrum
-3 (the ``commit_before_dump`` case). A stop loses the record in the same way
-when the last spectrum of the run is from B_r + 31L/16 to B_r + 2L - 1.
+An integration whose last SK block has not been released by the restart
+spectrum A, or by the end of the run, is incomplete and is discarded without
+a count. Block 0 begins the dump of record r with the release pass in
+spectrum B_r + L + M, and block 15 releases the last SK block of integration
+r in the pass of spectrum B_r + 31L/16. For L > M the dump therefore starts
+before the record is complete, and a restart or a stop during the dump
+aborts it and counts it.
+
+For L = M the record is complete L/16 spectra before its dump begins. The
+integrator holds a pending mark from the end of block 15's release pass in
+spectrum B_r + 31L/16 until block 0's dump pass opens the record. A restart
+or a stop that finds the mark set sends one beat with ``valid``,
+``record_start`` and ``abort`` high (and the record's length) in the cycle
+where the abort of an open record would leave, in place of the record. The DMA refuses a record whose
+first beat carries ``abort`` and counts it once, so the loss appears in
+STAT_DROPPED0 and in the ``drop_count`` of the next ring 0 header, as an
+aborted record does. This covers a restart with A from B_r + 31L/16 + 1 to
+B_r + 2L, and a stop whose last spectrum is from B_r + 31L/16 to
+B_r + 2L - 1. For the record with base 67 at L = M = 64, run started at
+spectrum 3, these are A = 192 to 195. The mark is never set while a record
+is open, because with L = M block 15's pass that completes integration r is
+the last dump pass of record r - 1.
 
 Header
 ------

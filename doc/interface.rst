@@ -553,12 +553,15 @@ COMMIT_TAKEN show it from the next cycle.
 On ring 0 the commit aborts the record whose dump is open when spectrum A
 reaches the integrator, and the DMA counts it in STAT_DROPPED0 and in the
 ``drop_count`` of the next published header. Integrations whose block 0 dump
-has not begun by A are discarded without a count, because they never reach
-the DMA. For L > M such an integration is never complete. For L = M the dump
-of the record with base B begins in spectrum B + 2L, while the record is
-complete after spectrum B + 31L/16, so a commit with A from B + 31L/16 + 1 to
-B + 2L discards a complete record that no counter or header shows (Long
-integrator note, Dump and record).
+has not begun by A and whose last SK block has not been released are
+incomplete and are discarded without a count. For L > M an integration whose
+dump has not begun is never complete. For L = M the dump of the record with
+base B begins in spectrum B + 2L, while the record is complete after
+spectrum B + 31L/16. A commit with A from B + 31L/16 + 1 to B + 2L therefore
+discards that complete record, and it is counted once in STAT_DROPPED0 and in
+the ``drop_count`` of the next published ring 0 header, as an aborted record
+is (Long integrator note, Dump and record). A STOP whose last spectrum is from
+B + 31L/16 to B + 2L - 1 loses and counts the record in the same way.
 
 While COMMIT_PENDING is set, every shadow write is refused and a further ARM
 is refused. COMMIT_SPECTRUM may still be written, and it has no effect on the

@@ -226,7 +226,8 @@ the block is not released, although all its spectra were summed. Its
 integration is lost with the other open ones of the old run, and the
 integrator counts nothing for it. Because a record is dumped only by the
 first release of the next integration, with L = M a complete record can be
-lost in the same way (Long integrator note, Dump and record).
+lost before its dump. The integrator counts that loss as a dropped ring 0
+record (Long integrator note, Dump and record).
 
 Release stream
 --------------
