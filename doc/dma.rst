@@ -106,10 +106,10 @@ Input beats
 
 A valid beat without an open record and without ``record_start`` is ignored.
 ``abort`` ends the open record on the cycle it is asserted, and the data of
-that cycle is discarded. A ``record_start`` beat while a record is open, or on
-the cycle of an ``abort``, aborts the open record and is dropped itself, so
-both records are counted. A ``record_start`` beat with ``abort`` and no record
-open is dropped and counted once. The integrator sends such a beat for a
+that cycle is discarded. A ``record_start`` beat while a record is open
+aborts the open record and is dropped itself, so both records are counted,
+whether or not it carries ``abort``. A ``record_start`` beat with ``abort``
+and no record open is dropped and counted once. The integrator sends such a beat for a
 complete record that a restart or a stop discards before its dump begins.
 Sources are expected to leave at least one cycle between an abort and the
 next record.

@@ -103,19 +103,24 @@ before the record is complete, and a restart or a stop during the dump
 aborts it and counts it.
 
 For L = M the record is complete L/16 spectra before its dump begins. The
-integrator holds a pending mark from the end of block 15's release pass in
-spectrum B_r + 31L/16 until block 0's dump pass opens the record. A restart
-or a stop that finds the mark set sends one beat with ``valid``,
-``record_start`` and ``abort`` high (and the record's length) in the cycle
-where the abort of an open record would leave, in place of the record. The DMA refuses a record whose
-first beat carries ``abort`` and counts it once, so the loss appears in
-STAT_DROPPED0 and in the ``drop_count`` of the next ring 0 header, as an
-aborted record does. This covers a restart with A from B_r + 31L/16 + 1 to
-B_r + 2L, and a stop whose last spectrum is from B_r + 31L/16 to
-B_r + 2L - 1. For the record with base 67 at L = M = 64, run started at
-spectrum 3, these are A = 192 to 195. The mark is never set while a record
-is open, because with L = M block 15's pass that completes integration r is
-the last dump pass of record r - 1.
+integrator sets a pending mark at the end of block 15's release pass in
+spectrum B_r + 31L/16. Block 0's dump pass that opens the record clears it,
+and so do every ``restart`` and ``stop`` pulse and reset. A pulse that finds
+the mark set sends one beat with ``valid``, ``record_start`` and ``abort``
+high and the record's length, in place of the record. Pulses pass through the
+same control pipeline as release beats, so this beat, like the abort of an
+open record, leaves four cycles after the pulse reaches the integrator port,
+and at least one cycle after the ``record_end`` of the previous record. It
+leaves the header unchanged. The DMA refuses a record whose first beat
+carries ``abort`` and counts it once, so the loss appears in STAT_DROPPED0
+and in the ``drop_count`` of the next ring 0 record that completes after it
+(Output DMA note, Header), as an aborted record does. This covers a restart
+with A from B_r + 31L/16 + 1 to B_r + 2L, and a stop whose last spectrum is
+from B_r + 31L/16 to B_r + 2L - 1. For the record with base 67 at
+L = M = 64, run started at spectrum 3, these are A = 192 to 195. The mark is
+never set while a record is open at the release stream, because with L = M
+block 15's pass that completes integration r is the last dump pass of
+record r - 1.
 
 Header
 ------
@@ -123,7 +128,8 @@ Header
 The header is built during the record's 16 dumps. Each dump pass updates
 it two cycles before the pass's first dump beat leaves, so it is final two
 cycles before block 15's first dump beat and stays unchanged until two cycles
-before the next ``record_start`` beat, when the next record reloads it. The
+before the first beat of the next dumped record, which reloads it. The beat
+of a lost record does not reload it. The
 DMA samples it on the ``record_end`` beat only, which always lies inside this
 interval. Fields the DMA fills (``record_type``, ``version``,
 ``magic``, ``length``, ``drop_count``) are sent as zero, as are ``format``,
@@ -186,9 +192,19 @@ Checker
 gets exactly L/M release passes before its dump (count invariant), that dumps
 of one record come in block order 0 to 15 without interleaving (record beat n
 carries pass beat n mod N/128 of block floor(128n/N)), that record beats stay
-inside record_start and record_end, that abort only ends an open record, and
-that no dump leaves for a fresh integration (every dump beat comes from an
-integration whose first release pass the checker saw in the same run).
+inside record_start and record_end, that abort only ends an open record or
+marks a lost record, and that no dump leaves for a fresh integration (every
+dump beat comes from an integration whose first release pass the checker saw
+in the same run).
+
+The lost record is checked without the integrator's pending mark. In each run
+the checker counts the integrations that block 0 has begun and those that
+block 15 has completed with L/M passes. When a ``restart`` or ``stop`` pulse
+in the input register finds a completed integration for which block 0 has
+not begun the next one, the output beat three cycles later must carry
+``valid``, ``record_start``, ``abort`` and the record length, without
+``record_end``. A beat with ``valid`` and ``abort`` is allowed in that cycle
+only.
 
 Tests
 -----
@@ -198,9 +214,10 @@ together in ``build/sk_integrator`` at LOG2_POINTS 10 (frames of 128 cycles)
 and feeds random Stokes frames straight into the SK input. A Python model
 written from this specification and the SK unit's one (``sk_model.py``,
 numpy) makes the stimulus and the expected output, and compares every ring 0
-record (data beats, length, header), every beat of the filterbank stream
-(Stokes I and mask) and the total of ``sk_ctrl_flagged_event``. The simulation
-starts from random state with assertions on, and each case has a fixed seed.
+record (data beats, length, header), every abort and lost record beat in
+order, every beat of the filterbank stream (Stokes I and mask) and the total
+of ``sk_ctrl_flagged_event``. The simulation starts from random state with
+assertions on, and each case has a fixed seed.
 
 =====================  ===================================================================
 Case                   What it checks
@@ -220,4 +237,13 @@ Case                   What it checks
 ``count``              Im XY = 1 on every channel: each channel's Im XY sum equals
                        L - M.(flag count + blanked blocks) in every record
 ``long``               L = 65,536, M = 256 (two full records), the same count check
+``lost_restart``       L = M = 64, commits ending runs of 124, 125, 128, 129, 188, 189, 192
+                       and 193 spectra, which put A on both edges of the lost-record window
+                       of records 0 and 1: A = B + 31L/16 finds the record incomplete and
+                       counts nothing for it, A from B + 31L/16 + 1 to B + 2L sends one
+                       refused start beat, and A = B + 2L + 1 aborts the open record.
+                       Also L = M = 128 inside the window, and L = 2M where no record is
+                       lost
+``lost_stop``          the same runs ended by a stop and a gap of 1 to 7 cycles, the last
+                       one by the end of the input with its last spectrum in the window
 =====================  ===================================================================

@@ -559,8 +559,10 @@ dump has not begun is never complete. For L = M the dump of the record with
 base B begins in spectrum B + 2L, while the record is complete after
 spectrum B + 31L/16. A commit with A from B + 31L/16 + 1 to B + 2L therefore
 discards that complete record, and it is counted once in STAT_DROPPED0 and in
-the ``drop_count`` of the next published ring 0 header, as an aborted record
-is (Long integrator note, Dump and record). A STOP whose last spectrum is from
+the ``drop_count`` of the next ring 0 record that completes after the loss,
+as an aborted record is (Long integrator note, Dump and record). The record
+before it, whose last dump pass ends just before A at the lower edge of the
+window, completes and is published as usual. A STOP whose last spectrum is from
 B + 31L/16 to B + 2L - 1 loses and counts the record in the same way.
 
 While COMMIT_PENDING is set, every shadow write is refused and a further ARM

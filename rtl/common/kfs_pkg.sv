@@ -205,8 +205,10 @@ package kfs_pkg;
 
   // RECORD STREAMS TO THE DMA
   // A record is record_start .. record_end on valid beats. abort may be
-  // asserted on any cycle while a record is open, and ends it. The header is
-  // sampled on the record_end beat. length is sampled on the record_start beat.
+  // asserted on any cycle while a record is open, and ends it. A record_start
+  // beat with abort and no record open is a record refused and counted at
+  // once. The header is sampled on the record_end beat. length is sampled on
+  // the record_start beat.
   typedef struct packed {
     logic                       valid;
     logic                       record_start;

@@ -23,10 +23,7 @@ module kfs_integrator
   typedef logic [CHANNELS_PER_CYCLE-1:0] channel_bits_t;
 
   // INPUT REGISTER
-  // M travels in the release stream for the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   kfs_release_t release_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   kfs_release_t release_data_q;
   logic release_valid_q;
   logic release_restart_q;
@@ -81,12 +78,17 @@ module kfs_integrator
   logic record_last;
   logic dump_send;
   logic record_abort;
+  logic run_end;
+  logic single_block;
+  logic record_pending_q;  // complete record whose dump has not begun
+  logic record_lost;
 
+  assign run_end = release_q.restart | release_q.stop;
   assign dump_pass = release_q.valid & release_q.integ_first & ~release_q.fresh;
   assign record_first = dump_pass & release_q.pass_start & (release_q.block == '0);
   assign record_last = release_q.pass_end & (release_q.block == '1);
   assign dump_send = dump_pass & (record_open_q | record_first);
-  assign record_abort = (release_q.restart | release_q.stop) & record_open_q;
+  assign record_abort = run_end & record_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,6 +97,25 @@ module kfs_integrator
       record_open_q <= 1'b0;
     end else if (dump_send) begin
       record_open_q <= ~record_last;
+    end
+  end
+
+  // LOST RECORD
+  // With L = M the record is complete after block 15's pass, L/16 spectra
+  // before block 0 opens it. A run that ends in between sends one start beat
+  // with abort, which the DMA refuses and counts as a dropped record.
+  assign single_block = release_q.integ_length == INTEG_LENGTH_W'(release_q.sk_m);
+  assign record_lost  = run_end & record_pending_q & ~record_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_pending_q <= 1'b0;
+    end else if (run_end) begin
+      record_pending_q <= 1'b0;
+    end else if (release_q.valid && record_last && single_block) begin
+      record_pending_q <= 1'b1;
+    end else if (record_first) begin
+      record_pending_q <= 1'b0;
     end
   end
 
@@ -109,10 +130,10 @@ module kfs_integrator
       end
       busy_q <= '0;
     end else begin
-      dump_ctrl_q[2].valid <= dump_send;
-      dump_ctrl_q[2].record_start <= dump_send & record_first;
+      dump_ctrl_q[2].valid <= dump_send | record_lost;
+      dump_ctrl_q[2].record_start <= (dump_send & record_first) | record_lost;
       dump_ctrl_q[2].record_end <= dump_send & record_last;
-      dump_ctrl_q[2].abort <= record_abort;
+      dump_ctrl_q[2].abort <= record_abort | record_lost;
       dump_ctrl_q[2].length <= RecordLength;
       dump_ctrl_q[3] <= dump_ctrl_q[2];
       dump_ctrl_q[4] <= dump_ctrl_q[3];

@@ -103,6 +103,54 @@ module kfs_integrator_checker
     end
   end
 
+  // LOST RECORD
+  // The record of integration k is complete once block 15 has taken its last
+  // pass, and its dump begins with block 0's first pass of integration k + 1.
+  // A run that ends in between must send exactly one refused start beat, in
+  // the cycle where the abort of an open record would leave.
+  localparam logic [RECORD_LENGTH_W-1:0] RecordLength =
+      RECORD_LENGTH_W'(HEADER_BYTES + 9 * (1 << LOG2_POINTS));
+
+  int unsigned started_q;  // integrations begun by block 0 in this run
+  int unsigned completed_q;  // integrations completed by block 15 in this run
+  logic run_end;
+  logic block_complete;
+  logic record_lost;
+  logic [DUMP_DELAY:1] lost_q;
+
+  assign run_end = release_s1.restart | release_s1.stop;
+  assign block_complete = release_s1.valid & release_s1.pass_end & (block == '1) & counting_q[block]
+                        & (passes_q[block] * 32'(release_s1.sk_m) == 32'(release_s1.integ_length));
+  assign record_lost = run_end & (completed_q != 0) & (started_q <= completed_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q   <= 0;
+      completed_q <= 0;
+      lost_q      <= '0;
+    end else begin
+      if (run_end) begin
+        started_q   <= 0;
+        completed_q <= 0;
+      end else begin
+        if (pass_first && release_s1.integ_first && block == '0) begin
+          started_q <= started_q + 1;
+        end
+        if (block_complete) begin
+          completed_q <= completed_q + 1;
+        end
+      end
+      lost_q <= {lost_q[DUMP_DELAY-1:1], record_lost};
+    end
+  end
+
+  a_lost_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lost_q[DUMP_DELAY]
+                   |-> dma_ctrl.valid & dma_ctrl.record_start & dma_ctrl.abort & !dma_ctrl.record_end
+                       & dma_ctrl.length == RecordLength)
+  else $error("complete record lost without its refused start beat");
+
   // RECORD STREAM
   logic open_q;
   int unsigned beats_q;
@@ -128,8 +176,11 @@ module kfs_integrator_checker
   assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl.valid & dma_ctrl.record_start |-> !open_q)
   else $error("record started while another is open");
 
-  assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl.abort |-> open_q & !dma_ctrl.valid)
-  else $error("abort without an open record");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_ctrl.abort
+                   |-> (open_q & !dma_ctrl.valid)
+                       | (lost_q[DUMP_DELAY] & !open_q & dma_ctrl.valid & dma_ctrl.record_start))
+  else $error("abort without an open record or a lost record");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    dma_ctrl.valid & dma_ctrl.record_end
@@ -137,12 +188,13 @@ module kfs_integrator_checker
   else $error("record of the wrong length");
 
   a_dump_started :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_ctrl.valid |-> source_q[DUMP_DELAY].dump)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_ctrl.valid & !dma_ctrl.abort |-> source_q[DUMP_DELAY].dump)
   else $error("dump of a fresh integration of block %0d", source_q[DUMP_DELAY].block);
 
   a_dump_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dma_ctrl.valid
+                   dma_ctrl.valid & !dma_ctrl.abort
                    |-> record_beat == 32'({source_q[DUMP_DELAY].block, source_q[DUMP_DELAY].beat}))
   else $error("record beat %0d from block %0d", record_beat, source_q[DUMP_DELAY].block);
 

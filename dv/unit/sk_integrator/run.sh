@@ -18,7 +18,7 @@ verilator --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
   "$root/rtl/sk/kfs_sk_checker.sv" "$root/rtl/integrator/kfs_integrator_checker.sv" \
   "$here/tb_sk_integrator.sv" > "$build/build.log" 2>&1 || { cat "$build/build.log"; echo FAIL; exit 1; }
 
-cases=${CASES:-"release m256 restart stop s2sat count long"}
+cases=${CASES:-"release m256 restart stop s2sat count long lost_restart lost_stop"}
 failed=0
 for name in $cases; do
   dir=$build/$name

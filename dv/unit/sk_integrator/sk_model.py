@@ -13,6 +13,7 @@ BLOCKS = 16
 BLOCK_CHANNELS = CHANNELS // BLOCKS
 S2_MAX = (1 << 28) - 1
 MASK32 = 0xFFFFFFFF
+RECORD_BYTES = 128 + 9 * POINTS
 HEADER_FIELDS = ['first_spectrum', 'pps_count', 'sample_offset', 'config_count', 'diode_on',
                  'zero_filled', 'diode_transition', 'fft_overflow', 'saturation', 'restart',
                  'spectra', 'overflow_spectra', 'saturation_count', 'flagged_blocks',
@@ -151,6 +152,7 @@ def run_model(frames, configs, seed, with_power):
         m, shift, t_lo, t_hi, length = cfg
         blocks_per_integ = length // m
         dumps = {}  # (record, block) -> (release frame, words, counts)
+        last_integ = {}  # block -> integration open at the end of the run
         for block in range(BLOCKS):
             channels = np.arange(block * BLOCK_CHANNELS, (block + 1) * BLOCK_CHANNELS)
             start = first + block * length // BLOCKS
@@ -197,7 +199,9 @@ def run_model(frames, configs, seed, with_power):
                              'flag_count': np.zeros(BLOCK_CHANNELS, dtype=np.int64),
                              'blanked': 0, 'diode': 0, 'flagged': 0, 's2sat': 0,
                              'fresh': record == 0, 'overflow': 0, 'saturation': 0,
-                             'flags': (False,) * 4, 'tag': stats['tag'], 'release': release}
+                             'flags': (False,) * 4, 'tag': stats['tag'], 'release': release,
+                             'record': record, 'sk_blocks': 0}
+                integ['sk_blocks'] += 1
                 integ['sums'] += sums
                 integ['flag_count'] += flagged
                 integ['blanked'] += int(blanked)
@@ -211,6 +215,7 @@ def run_model(frames, configs, seed, with_power):
                     mask_row = flags.astype(np.int64)
                     masked[release:end, channels] = mask_row
                 sk_index += 1
+            last_integ[block] = integ
         records = sorted({r for (r, b) in dumps})
         for record in records:
             present = [b for b in range(BLOCKS) if (record, b) in dumps]
@@ -233,6 +238,16 @@ def run_model(frames, configs, seed, with_power):
                         value |= word << (144 * i)
                     beats.append(value)
             events.append(('record', beats, header(dumps, record, length)))
+        # A record complete in every block whose dump has not begun by the end
+        # of the run leaves as one refused start beat, which happens at L = M.
+        last = last_integ[BLOCKS - 1]
+        if last is not None and (last['record'], 0) not in dumps:
+            record = last['record']
+            if all((record, b) in dumps or (last_integ[b] is not None
+                                            and last_integ[b]['record'] == record
+                                            and last_integ[b]['sk_blocks'] == blocks_per_integ)
+                   for b in range(BLOCKS)):
+                events.append(('lost', -1, 1, 0, RECORD_BYTES))
     power = None
     if with_power:
         power = []
@@ -267,6 +282,9 @@ def header(dumps, record, length):
 
 
 # CASES
+
+# Complete records lost before their dump, counted by hand from the run lengths
+LOST_RECORDS = {'lost_restart': 5, 'lost_stop': 6}
 
 def frame_list(rng, segments, zero_fill_rate=0.02, diode_period=0, settle=0):
     """Frames for a list of (frames, config index, gap, level, mode) runs."""
@@ -331,6 +349,24 @@ def make_case(name):
         configs = {0: (16, 8, *t16, 64), 1: (32, 9, *thresholds(32, 0.05), 256)}
         frames = frame_list(rng, [(500, 0, 3, 6, 1), (900, 1, 0, 6, 1)], zero_fill_rate=0.02,
                             diode_period=96, settle=2)
+    elif name in ('lost_restart', 'lost_stop'):
+        # Runs of n spectra at L = M lose record r when n - rL is from 31L/16 + 1
+        # to 2L. The lengths take both edges of that window for r = 0 and 1,
+        # L = M = 128 once, and L = 2M inside the window that a mark set
+        # without L = M would open.
+        configs = {0: (64, 10, *thresholds(64, 0.05), 64),
+                   1: (128, 11, 0, 65535, 128),
+                   2: (64, 10, *thresholds(64, 0.05), 128)}
+        runs = [(125, 0), (128, 0), (124, 0), (188, 0), (189, 0), (192, 0), (193, 0), (129, 0),
+                (250, 1), (316, 2)]
+        if name == 'lost_restart':
+            runs += [(300, 0)]
+            gaps = [3] + [0] * (len(runs) - 1)
+        else:
+            runs += [(192, 0)]
+            gaps = [3, 4, 2, 7, 1, 5, 3, 2, 3, 3, 6]
+        frames = frame_list(rng, [(n, config, gap, 6, 0) for (n, config), gap in zip(runs, gaps)],
+                            zero_fill_rate=0.005)
     elif name == 'long':
         configs = {0: (256, 12, *thresholds(256, 0.01), 65536)}
         frames = frame_list(rng, [(65536 * 2 + 61440 + 300, 0, 3, 6, 1)], zero_fill_rate=0.0001)
@@ -376,6 +412,10 @@ def read_rtl_records(path):
             elif kind == 'A':
                 events.append(('abort', len(current['beats']) if current else -1))
                 current = None
+            elif kind == 'L':
+                events.append(('lost', len(current['beats']) if current else -1,
+                               *[int(v) for v in rest]))
+                current = None
     return events
 
 
@@ -388,7 +428,7 @@ def check_case(name, directory):
     expected, expected_power, expected_flagged = run_model(frames, configs, seed, power)
     rtl = read_rtl_records(os.path.join(directory, 'rtl_records.txt'))
     errors = []
-    length = 128 + 9 * POINTS
+    length = RECORD_BYTES
 
     if len(rtl) != len(expected):
         errors.append('%d record events, expected %d' % (len(rtl), len(expected)))
@@ -399,6 +439,10 @@ def check_case(name, directory):
         if got[0] == 'abort':
             if got[1] != want[1]:
                 errors.append('abort %d after %d beats, expected %d' % (index, got[1], want[1]))
+            continue
+        if got[0] == 'lost':
+            if got != want:
+                errors.append('lost record beat %d is %s, expected %s' % (index, got[1:], want[1:]))
             continue
         if got[3] != length:
             errors.append('record %d length %d' % (index, got[3]))
@@ -452,10 +496,14 @@ def check_case(name, directory):
 
     records = sum(1 for e in expected if e[0] == 'record')
     aborts = sum(1 for e in expected if e[0] == 'abort')
-    print('%s: %d records, %d aborted, %d flagged channel blocks, %d invariant checks' % (
-        name, records, aborts, expected_flagged, checked))
+    lost = sum(1 for e in expected if e[0] == 'lost')
+    print('%s: %d records, %d aborted, %d lost, %d flagged channel blocks, %d invariant checks' % (
+        name, records, aborts, lost, expected_flagged, checked))
     if records == 0:
         errors.append('case produced no record')
+    if lost != LOST_RECORDS.get(name, 0):
+        errors.append('model expects %d lost records, the case is built for %d' % (
+            lost, LOST_RECORDS.get(name, 0)))
     for error in errors[:20]:
         print('  ' + error)
     print('%s: %s' % (name, 'FAIL' if errors else 'PASS'))

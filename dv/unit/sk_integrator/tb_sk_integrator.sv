@@ -190,10 +190,14 @@ module tb_sk_integrator
   always @(posedge clk) begin
     if (logging) begin
       flagged_total <= flagged_total + 64'(sk_ctrl_flagged_event);
-      if (integrator_dma_ctrl.abort) begin
+      // A valid beat with abort is a lost record, refused by the DMA
+      if (integrator_dma_ctrl.abort && integrator_dma_ctrl.valid) begin
+        $fdisplay(record_file, "L %0d %0d %0d", integrator_dma_ctrl.record_start,
+                  integrator_dma_ctrl.record_end, integrator_dma_ctrl.length);
+      end else if (integrator_dma_ctrl.abort) begin
         $fdisplay(record_file, "A");
       end
-      if (integrator_dma_ctrl.valid) begin
+      if (integrator_dma_ctrl.valid && !integrator_dma_ctrl.abort) begin
         if (integrator_dma_ctrl.record_start) begin
           $fdisplay(record_file, "S %0d", integrator_dma_ctrl.length);
         end
