@@ -31,7 +31,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOW SETTINGS
 export ADDER_MAP_FILE :=
+# kfs_pfb_memory has 28 fakeram7_64x21 macros, whose 50 pins sit on M4 along
+# an 11 um edge. With a 2 um halo the router could not reach them between
+# neighbours and left about 1,100 shorts over the next macro, whose
+# obstruction covers M1 to M4. A 6 um halo leaves a 12 um channel, and the
+# lower utilization gives the room that the wider halos take.
+ifeq ($(KFS_TOP),kfs_pfb_memory)
+export MACRO_PLACE_HALO = 6 6
+export CORE_UTILIZATION ?= 30
+else
 export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
