@@ -45,13 +45,17 @@ module kfs_cover
   // TRACKING
   logic dump_open_q;  // integrator record between record_start and its end or abort
   logic error_seen_q;
+  logic after_restart_q;  // a restart pulse, and no ring 0 record start since
+  logic after_stop_q;  // a stop pulse, and no ring 0 record start since
   logic running_q;
   logic irq_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      dump_open_q  <= 1'b0;
-      error_seen_q <= 1'b0;
+      dump_open_q     <= 1'b0;
+      error_seen_q    <= 1'b0;
+      after_restart_q <= 1'b0;
+      after_stop_q    <= 1'b0;
     end else begin
       if (integrator_record.abort
           || (integrator_record.valid && integrator_record.record_end)) begin
@@ -62,8 +66,23 @@ module kfs_cover
       if (axi_error_event) begin
         error_seen_q <= 1'b1;
       end
+      if (release_beat.restart) begin
+        after_restart_q <= 1'b1;
+        after_stop_q    <= 1'b0;
+      end else if (release_beat.stop) begin
+        after_restart_q <= 1'b0;
+        after_stop_q    <= 1'b1;
+      end else if (integrator_record.valid && integrator_record.record_start) begin
+        after_restart_q <= 1'b0;
+        after_stop_q    <= 1'b0;
+      end
     end
   end
+
+  // A start beat that carries abort stands for a complete record refused before its dump
+  logic record_refused;
+  assign record_refused = integrator_record.valid && integrator_record.record_start
+      && integrator_record.abort;
 
   // Sampled with no reset so that the cycle a reset arrives still sees the run
   always_ff @(posedge clk) begin
@@ -168,6 +187,12 @@ module kfs_cover
 
   integrator_record_aborted :
   cover property (@(posedge clk) disable iff (!rst_sync_n) integrator_record.abort);
+
+  restart_before_dump :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) record_refused && after_restart_q);
+
+  stop_before_dump :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) record_refused && after_stop_q);
 
   filterbank_record_aborted :
   cover property (@(posedge clk) disable iff (!rst_sync_n) filterbank_record.abort);

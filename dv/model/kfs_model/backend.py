@@ -30,6 +30,7 @@ class SkIntegrator:
         self.flagged_channels = 0    # sum of sk_ctrl_flagged_event
         self.segment = None
         self.log = {}
+        self.last_number = None
 
     # SEGMENTS
     def restart(self, spectrum):
@@ -50,8 +51,12 @@ class SkIntegrator:
         self.flag_count = np.zeros(n, dtype=np.int64)
         self.integ_info = [None] * CHANNEL_BLOCKS
         self.open_records = {}
+        self.waiting = set()         # complete integrations whose block 0 dump has not begun
 
-    def end_segment(self):
+    def end_segment(self, stopped=True):
+        """Ends the schedule at a restart or a stop. stopped=False is a run cut off
+        by a reset or by the end of the case, where no stop pulse reaches the
+        integrator."""
         if self.segment is None:
             return
         # a record whose block 0 has dumped but block 15 has not is aborted
@@ -62,13 +67,24 @@ class SkIntegrator:
                                  'start_spectrum': base + seg['L'] + seg['M'],
                                  'end_spectrum': base + seg['L'] + seg['M'],
                                  'run': self.run})
+        # With L = M a complete record can wait for its dump; the restart or stop
+        # refuses it with one start beat that carries abort, and the DMA counts it.
+        if stopped:
+            pulse = self.last_number + 1
+            for integ in sorted(self.waiting):
+                self.records.append({'kind': 'abort', 'before_dump': True,
+                                     'first_spectrum': seg['A'] + integ * seg['L'],
+                                     'start_spectrum': pulse, 'end_spectrum': pulse,
+                                     'run': self.run})
         self.open_records = {}
+        self.waiting = set()
         self.segment = None
 
     # PER SPECTRUM
     def process(self, spectrum):
         """Returns the filterbank mask of this spectrum (channels,) bool."""
         self.log[spectrum.number] = spectrum
+        self.last_number = spectrum.number
         seg = self.segment
         a, length, m = seg['A'], seg['L'], seg['M']
         step = length // CHANNEL_BLOCKS
@@ -144,10 +160,15 @@ class SkIntegrator:
         else:
             acc['diode_on_spectra'] += info['diode_on_spectra']
             acc['s2_saturated'] += int(s2_saturated.sum())
+        # for L > M block 0 has opened the record before it is complete
+        last_block = sk_index % per_integration == per_integration - 1
+        if c == CHANNEL_BLOCKS - 1 and last_block and integ not in self.open_records:
+            self.waiting.add(integ)
 
     def dump(self, c, integ, lo, hi):
         if c == 0:
             self.open_records[integ] = {'sums': [], 'flags': [], 'blocks': []}
+            self.waiting.discard(integ)
         record = self.open_records.get(integ)
         if record is None:
             return

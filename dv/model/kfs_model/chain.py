@@ -80,7 +80,8 @@ def simulate(sizes, plan, pins):
                 last_count = spectrum.tag['config_count']
             mask = sk.process(spectrum)
             fb.process(spectrum, mask)
-        sk.end_segment()
+        # a run cut off by a reset or by the end of the case sends no stop pulse
+        sk.end_segment(stopped=run.get('end_beat') is not None and not run.get('reset'))
         fb.end_segment()
         latency = sk_latency(sizes)
         frame = sizes.frame_cycles

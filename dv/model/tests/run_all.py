@@ -319,6 +319,91 @@ def schedule_restart_aborts_open_record():
     check(np.all(xx == 128), 'every channel integrates exactly L spectra')
 
 
+def _ring0_items(length, m, end, restart=False, stopped=True):
+    """Ring 0 items of a schedule started at spectrum 3 and ended after spectrum end,
+    by a restart at end + 1 or by a stop."""
+    channels = 512
+    unit = backend.SkIntegrator(channels)
+    cfg = config.make(sk_m=m, integ_length=length)
+    values = np.ones((channels, 4), dtype=np.int64)
+    for s in range(3, end + 1):
+        spectrum = _spectrum(s, values, cfg)
+        if s == 3:
+            unit.restart(spectrum)
+        unit.process(spectrum)
+    if restart:
+        spectrum = _spectrum(end + 1, values, cfg, config_count=2)
+        unit.restart(spectrum)
+        unit.process(spectrum)
+        unit.records = [r for r in unit.records if r['run'] == 0]
+    else:
+        unit.end_segment(stopped=stopped)
+    return [(r['kind'], r['first_spectrum'], r.get('before_dump', False)) for r in unit.records]
+
+
+@test
+def schedule_complete_record_lost_before_dump():
+    # L = M = 64 from spectrum 3: record 3 is complete after 127 and dumps from 131,
+    # record 67 is complete after 191 and dumps from 195
+    lost_3 = [('abort', 3, True)]
+    open_3 = [('abort', 3, False)]
+    lost_67 = [('record', 3, False), ('abort', 67, True)]
+    open_67 = [('record', 3, False), ('abort', 67, False)]
+    commits = {127: [], 128: lost_3, 131: lost_3, 132: open_3,
+               191: open_3, 192: lost_67, 195: lost_67, 196: open_67}
+    for a, expected in commits.items():
+        items = _ring0_items(64, 64, a - 1, restart=True)
+        check(items == expected, 'commit at %d: %s, expected %s' % (a, items, expected))
+    stops = {126: [], 127: lost_3, 130: lost_3, 131: open_3,
+             190: open_3, 191: lost_67, 194: lost_67, 195: open_67}
+    for last, expected in stops.items():
+        items = _ring0_items(64, 64, last)
+        check(items == expected, 'stop after %d: %s, expected %s' % (last, items, expected))
+    items = _ring0_items(64, 64, 192, stopped=False)
+    check(items == [('record', 3, False)], 'a reset sends no refused record: %s' % items)
+    # L > M: record 3 opens at 83 before it is complete at 127, and closes at 143
+    items = _ring0_items(64, 16, 130)
+    check(items == open_3, 'L > M, stop during the dump: %s' % items)
+    items = _ring0_items(64, 16, 145)
+    check(items == [('record', 3, False)], 'L > M, stop between records: %s' % items)
+
+
+@test
+def chain_counts_record_lost_before_dump():
+    from kfs_model import chain, scenario
+
+    def drop_counts(result):
+        return [(r['first_spectrum'], records.unpack_header(r['data'])['drop_count'])
+                for r in result.records[0]]
+
+    def case(stop_spectrum, arm=None):
+        p = scenario.Scenario()
+        p.seed(5)
+        p.noise(rms=20)
+        p.configure(0, integ_length=64, sk_m=64, sk_s2_shift=10)
+        p.start(100)
+        if arm is not None:
+            p.at_spectrum(170, 30, 'arm', arm, sk_t_hi=20000)
+        p.at_spectrum(stop_spectrum, 40, 'stop')
+        p.start(100 + (stop_spectrum + 12) * p.frame_cycles)
+        p.at_spectrum(193, 40, 'stop', run=1)
+        p.run(100 + (stop_spectrum + 250) * p.frame_cycles)
+        return chain.run_case(p.build())
+
+    # the commit at 194 loses record 67, and record 194 of the new set carries the
+    # count. The stop after 383 loses record 258, counted in record 3 of run 1.
+    result = case(383, arm=194)
+    counts = drop_counts(result)
+    check(counts == [(3, 0), (194, 1), (3, 1)], 'commit form, drop counts %s' % counts)
+    # run 1 stops after 193 and loses its record 67 too
+    check(result.stats['STAT_DROPPED0'] == 3, 'STAT_DROPPED0 %r' % (result.stats['STAT_DROPPED0'],))
+    # the stop after 193 loses record 67, and record 3 of the next run carries the count
+    result = case(193)
+    counts = drop_counts(result)
+    check(counts == [(3, 0), (3, 1)], 'stop form, drop counts %s' % counts)
+    check(result.stats['STAT_DROPPED0'] == 2, 'STAT_DROPPED0 %r' % (result.stats['STAT_DROPPED0'],))
+
+
 @test
 def mask_reaches_filterbank_after_first_release():
     channels = 512
