@@ -510,8 +510,74 @@ WLAST, because responses on one AXI ID carry no name.
        record with base B) lost that complete ring 0 record without a
        count, because its dump begins only at B + 2L.
      - minor
-     - None in the RTL yet. The SK and Long integrator notes and the
-       interface note (Commit) state the loss, and the README lists it as a
-       known issue, because the design plan asks for the losses of a commit
-       to be counted in the next header.
-     - Top-level case ``commit_before_dump`` (A = 194 with L = M = 64).
+     - The integrator marks a complete record whose dump has not begun, and a
+       restart or stop that finds the mark sends a start beat with abort,
+       which the DMA refuses and counts in STAT_DROPPED0 and the next ring 0
+       header. Every pulse clears the mark, so a loss is counted once
+       (Long integrator note, Dump and record).
+     - Top-level cases ``commit_before_dump`` (both window edges and the
+       middle, and one spectrum short of complete) and ``stop_before_dump``
+       (both edges, one short, and the open dump aborted), cover points
+       ``restart_before_dump`` and ``stop_before_dump``, unit cases
+       ``lost_restart`` and ``lost_stop``, checker assertion
+       ``a_lost_record``, model tests
+       ``schedule_complete_record_lost_before_dump`` and
+       ``chain_counts_record_lost_before_dump``.
+
+Review of the count of a record lost before its dump
+----------------------------------------------------
+
+The integrator now counts a complete ring 0 record that a restart or a stop
+discards before its dump begins (L = M), with a refused start beat to the
+DMA. The changed plan was reviewed by a reviewer who had only the
+requirements, the plan and the changed notes. It recomputed the window
+edges from the block schedule and found them right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - L = M = 64, a stop with its last spectrum at 192 and a later START:
+       the mark was held until block 0 opened the record, which never
+       happens, so the start's restart pulse found it still set and the
+       record was counted twice.
+     - serious
+     - Every ``restart`` and ``stop`` pulse clears the mark after testing
+       it, and so does reset.
+     - ``stop_before_dump`` (five runs, each started after a stop, three of
+       them inside or at the edge of the window), unit case ``lost_stop``,
+       STAT_DROPPED0 against the model.
+   * - A commit at A = B + 31L/16 + 1: the previous record ends its last
+       dump pass just before the pulse, and the plan did not say where the
+       counting beat leaves. A beat inside the open record would abort it,
+       and a header reload would corrupt its header.
+     - serious
+     - Pulses pass through the same four-stage control pipeline as release
+       beats, so the beat leaves at least one cycle after the previous
+       ``record_end``, and it never reloads the header (Long integrator
+       note, Dump and record and Header).
+     - ``commit_before_dump`` (A = 699, lower edge, the record before it
+       published whole), ``stop_before_dump`` (last spectrum 191), unit
+       case ``lost_restart``.
+   * - The same case: the interface note put the count in the next
+       published header, which is the record that ended just before the
+       loss, whose header was taken before the count.
+     - minor
+     - The count lands in the ``drop_count`` of the next ring 0 record that
+       completes after the loss (interface note, Commit).
+     - ``commit_before_dump``, the header of record 510 without the loss
+       at 699, against the model.
+   * - The integrator checker asserted that abort only ends an open record,
+       and the DMA's input rule read as if a start beat with abort were
+       counted twice.
+     - minor
+     - The checker allows the beat only where its own count of complete
+       and begun integrations expects it (``a_lost_record``), and the
+       Output DMA note (Input beats) counts a start beat with abort and no
+       open record once.
+     - ``a_lost_record`` fired on a scratch copy without the beat, and the
+       abort assertion fired on one that set the mark for L = 2M.
