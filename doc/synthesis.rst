@@ -185,9 +185,14 @@ The figures below were printed by ``syn/report.py`` at the end of one
 largest process at 3.3 GB. ``kfs_fft`` and ``kfs_separate`` were then
 synthesized again (``syn/run_synth.sh kfs_fft kfs_separate``), because the
 busy outputs that cover a frame held inside them were added after the first
-run, and ``syn/report.py`` printed the table below from both runs. The RTL of
-the other units did not change between the runs, so the table is that of
-the RTL of this tree. Bits are
+run, and ``syn/report.py`` printed the table below from both runs.
+``kfs_integrator`` was synthesized again after its lost-record mark was added
+(``syn/run_synth.sh kfs_integrator``), and its row is the one that
+``syn/report.py`` printed from that run, with the totals summed again. Its
+cells went from 55,026 to 54,968 and its cell area from 8,353.2 to
+8,339.2 µm², which is within the spread from run to run noted below. Its bits
+and macros did not change. The RTL of the other units did not change between
+the runs, so the table is that of the RTL of this tree. Bits are
 logical bits as the RTL declares them, and macro bits are the nominal
 capacity of the stand-in macros that hold them. Cells are standard cells,
 every instance of a kept module counted.
@@ -256,10 +261,10 @@ every instance of a kept module counted.
      - 9,437,184
      - 9,437,184
      - 1,152 fakeram7_256x32
-     - 55,026
-     - 8,353.2
+     - 54,968
+     - 8,339.2
      - 396,270.7
-     - 379
+     - 90
    * - ``kfs_filterbank``
      - 3,145,728
      - 3,186,688
@@ -288,10 +293,10 @@ every instance of a kept module counted.
      - 43,815,040
      - 44,364,544
      - 6,094 macros
-     - 1,570,905
-     - 213,407.3
+     - 1,570,847
+     - 213,393.3
      - 1,856,279.4
-     - 3,980
+     - 3,691
 
 Logical bits come from the elaborated hierarchy of every unit, and their
 total is 43,815,040 bits against the limit of 44,000,000.

@@ -108,7 +108,11 @@ kfs_fft``, 97 minutes beside layout runs, 3.0 GB peak), and that run ended
 with the check of paths between units on the figures of all eleven. An
 earlier run of ``kfs_fft`` without the busy output gave 82.9 ps, on a path of
 the same kind, so the FFT's worst slack moves by some tens of picoseconds
-from one synthesis to the next.
+from one synthesis to the next. ``kfs_integrator`` ran again alone after its
+lost-record mark was added (``syn/timing_all.sh kfs_integrator``, 97 seconds,
+0.7 GB peak). Its slack went from 481.3 to 456.1 ps on the same path into
+the header register, and its worst output slack went from 1,061.1 to
+1,083.4 ps (now on ``integrator_busy``).
 
 ==================  =======  =====  =======  =======  ==================================================================================
 Unit                Cells    Slack  Input    Output   Worst path
@@ -123,7 +127,7 @@ Unit                Cells    Slack  Input    Output   Worst path
 ``kfs_separate``    33,799   408.0  408.0    1,174.3  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8  883.8    1,188.8  stage 1 registers to one partial product of stage 2
 ``kfs_sk``          127,737  234.4  445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
-``kfs_integrator``  45,885   481.3  1,142.3  1,061.1  ``release_data_q`` to the header output
+``kfs_integrator``  45,430   456.1  1,142.3  1,083.4  ``release_data_q`` to the header output
 ==================  =======  =====  =======  =======  ==================================================================================
 
 Every unit meets the margin, with no failing endpoint. The worst slack is
@@ -223,6 +227,30 @@ The worst path over two links has a margin of 1,308.6 ps. It runs from the
 ``ctrl_ingress_commit_spectrum`` through ``kfs_ingress`` back into
 ``kfs_ctrl``, has 1,519.9 ps. The worst link ends at ``apb_prdata``, whose
 read multiplexer takes register and input values in the cycle of the access.
+
+The check has not been repeated with the new figures of ``kfs_integrator``,
+because it needs the port figures of both ends of every link, and the run of
+the integrator alone had none for the other units. With ``--bound`` for all
+nine other units at once, the paths that the bounds assume through each unit
+form loops (``kfs_ctrl`` to a unit and back), and the script stops on
+recursion. We therefore checked the five links of the integrator in two
+runs, with bounds for ``kfs_sk`` and ``kfs_dma`` in one and for ``kfs_ctrl``
+in the other, taken from the rows above. All five pass:
+
+==============================================  =======
+Link                                            Margin
+==============================================  =======
+``integrator_busy`` to ``chain_busy``           664.4
+``integrator_dma_ctrl`` to ``kfs_dma``          1,023.7
+``integrator_dma_data`` to ``kfs_dma``          1,048.1
+``integrator_dma_header`` to ``kfs_dma``        1,048.1
+``sk_integrator_release`` from ``kfs_sk``       1,810.3
+==============================================  =======
+
+A bound is never better than the unit's own port figure, so a full run with
+the same figures for the other units can only give these links more margin.
+Paths that go on from ``chain_busy`` through ``kfs_ctrl`` into a third unit
+were not followed, because the other units had no figures in those runs.
 
 Not measured
 ------------
