@@ -107,9 +107,9 @@ initial state on fixed seeds.
 | X-only white noise 20 LSB rms, total Y power over total X power at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone at 0.1 fs, Y over X in the tone channel, reference model, 2^17 | 80 dB down | 86.9 dB | `make model` |
 | On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,815,040 bits, 184,960 below the limit, held in stand-in macros of 44,364,544 bits | `make synth` |
-| Standard cells and cell area at full size, per unit | reported | 1,570,905 cells and 213,407.3 µm² in all (macros 1,856,279.4 µm²) | `make synth` |
+| Standard cells and cell area at full size, per unit | reported | 1,570,847 cells and 213,393.3 µm² in all (macros 1,856,279.4 µm²) | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +112.8 ps (`kfs_stokes`) to +665.4 ps, every unit | `make timing` |
-| Paths between units against their link budget, same run | 0 or more | every one of 69 links, worst margin 467.9 ps | `make timing` |
+| Paths between units against their link budget, same run | 0 or more | every one of 69 links, worst margin 467.9 ps, and the five links of `kfs_integrator` again after its last change, worst 664.4 ps (`doc/timing.rst`) | `make timing` |
 | Ports of `kfs_top`, 2^10 | two 64-bit sample lanes with valid, APB4 32-bit, AXI4 128-bit master, PPS, noise-diode output, interrupt | driven and checked by the ADC, APB host, AXI4 slave and PPS models in every top-level run | `make coverage` |
 | Output congestion, 2^10 | no stall, whole records dropped and counted, none corrupted | `ring_full`, `ring_full_both`, `fifo_overflow` and `stop_restart` pass, with the drop counts of headers and counters as the model gives them | `make coverage` |
 | Sample ingress, 2^10 and 2^12 | alignment-pattern check, overrange counters, 256-bin histogram per polarization, tone-plus-noise test source | every output matches the model in every cycle (`ingress_unit`), and `pattern_overrange`, `histogram` and `test_source` pass | `make coverage` |
@@ -148,9 +148,10 @@ tests are those given in their notes.
 The figures of `make targets`, `make synth` and `make timing` were measured on
 the RTL of this tree. `make targets` took 58 minutes and its largest process
 3.3 GB, before the FFT unit test at 2^17 joined it, which took 464 s when run
-alone beside layout runs. `make synth` ran every unit one at a time in 84 minutes, and `kfs_fft`
+alone beside layout runs. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
 and `kfs_separate` were synthesized and timed again after their busy outputs
-were added, as the notes on synthesis and timing say. Units are timed one at a
+were added, and `kfs_integrator` after its lost-record mark, as the notes on
+synthesis and timing say. Units are timed one at a
 time before placement, so the top level is not timed as one block and hold is
 checked only in layout.
 
@@ -234,13 +235,6 @@ of the design.
   taken as the later burst's response, and until a response is found
   illegal a record may be published before its last words are written. No
   AXI4 master with one ID can see this.
-- With L = M, a commit or stop can lose a complete ring 0 record without a
-  count. The record with base B is complete after spectrum B + 31L/16, but
-  its dump begins only at B + 2L, so a commit with A from B + 31L/16 + 1 to
-  B + 2L discards it, and neither STAT_DROPPED0 nor the next header's
-  drop_count includes it, although the design plan asks for the losses of a
-  commit to be counted in the next header. `commit_before_dump` pins the
-  present behaviour (Long integrator note, Dump and record).
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
   interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
