@@ -87,16 +87,15 @@ interleave, because block 15's dump of record r precedes block 0's dump of
 record r+1 by at least L/16 spectra.
 
 A restart or a stop ends an open record with a one-cycle ``abort`` (with
-``valid`` low), so the DMA drops it whole. A complete record whose dump has
-not begun is counted as below. The integrator takes this from
+``valid`` low), so the DMA drops it whole. The integrator takes this from
 the ``restart`` and ``stop`` pulses of the release stream, which come after
 every pass of the old run. No record of the new run starts before its own
 block 0 dumps a complete integration, so a record never mixes parameter sets
 and never holds stale words.
 
-An integration whose last SK block has not been released by the restart
-spectrum A, or by the end of the run, is incomplete and is discarded without
-a count. Block 0 begins the dump of record r with the release pass in
+An integration whose block 0 dump has not begun and whose last SK block has
+not been released by the restart spectrum A, or by the end of the run, is
+incomplete and is discarded without a count. Block 0 begins the dump of record r with the release pass in
 spectrum B_r + L + M, and block 15 releases the last SK block of integration
 r in the pass of spectrum B_r + 31L/16. For L > M the dump therefore starts
 before the record is complete, and a restart or a stop during the dump
@@ -105,7 +104,7 @@ aborts it and counts it.
 For L = M the record is complete L/16 spectra before its dump begins. The
 integrator sets a pending mark at the end of block 15's release pass in
 spectrum B_r + 31L/16. Block 0's dump pass that opens the record clears it,
-and so do every ``restart`` and ``stop`` pulse and reset. A pulse that finds
+and so does every ``restart`` and ``stop`` pulse, and reset. A pulse that finds
 the mark set sends one beat with ``valid``, ``record_start`` and ``abort``
 high and the record's length, in place of the record. Pulses pass through the
 same control pipeline as release beats, so this beat, like the abort of an

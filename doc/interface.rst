@@ -450,7 +450,8 @@ Stop
 A STOP write with access cycle a pulses ``ctrl_ingress_stop`` in cycle a+1.
 The ingress ends the run after the spectrum that holds pin beat a+1, frames in
 flight drain, and the integrator and filterbank abort their open records, which
-the DMA drops whole. A STOP also cancels a waiting START or START_PPS and an
+the DMA drops whole. With L = M a complete ring 0 record whose dump has not
+begun is counted as dropped (see Commit). A STOP also cancels a waiting START or START_PPS and an
 untaken commit (see Commit). A STOP while stopped still pulses the output,
 which the ingress ignores.
 
@@ -552,7 +553,8 @@ COMMIT_TAKEN show it from the next cycle.
 
 On ring 0 the commit aborts the record whose dump is open when spectrum A
 reaches the integrator, and the DMA counts it in STAT_DROPPED0 and in the
-``drop_count`` of the next published header. Integrations whose block 0 dump
+``drop_count`` of the next ring 0 record that completes after the abort.
+Integrations whose block 0 dump
 has not begun by A and whose last SK block has not been released are
 incomplete and are discarded without a count. For L > M an integration whose
 dump has not begun is never complete. For L = M the dump of the record with
@@ -852,6 +854,8 @@ STOP against a taken commit                commit completes when A reaches the f
                                            chain is idle
 STOP in the cycle the commit is taken      take wins, commit completes
 STOP against an open record                the record is aborted and dropped whole by the DMA
+STOP or commit against a complete ring 0   with L = M, the record is lost and counted once in
+record whose dump has not begun            STAT_DROPPED0 and the next completed ring 0 header
 START while draining                       held (START_PENDING) until the chain is idle, which
                                            is at most B cycles after the STOP's access cycle
                                            (see Stop)

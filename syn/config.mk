@@ -45,9 +45,10 @@ endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # POWER GRID
-# In the first kfs_pfb_memory layout one fakeram7_64x21 got no M4 to M5 via
-# on VDD and failed the final connectivity check (PSM-0069). The pieces with
-# that macro get the denser M5 straps of pdn_narrow.tcl.
+# In the first kfs_pfb_memory layout with the wider halo one fakeram7_64x21
+# got no M4 to M5 via on VDD and failed the final connectivity check
+# (PSM-0069). The pieces with that macro get the denser M5 straps of
+# pdn_narrow.tcl.
 KFS_NARROW_MACRO_TOPS = kfs_pfb_memory kfs_integrator
 ifneq ($(filter $(KFS_TOP),$(KFS_NARROW_MACRO_TOPS)),)
 export PDN_TCL = $(KFS_ROOT)/syn/pdn_narrow.tcl

@@ -186,7 +186,8 @@ module kfs_cover
   cover property (@(posedge clk) disable iff (!rst_sync_n) release_beat.restart && dump_open_q);
 
   integrator_record_aborted :
-  cover property (@(posedge clk) disable iff (!rst_sync_n) integrator_record.abort);
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      integrator_record.abort && !integrator_record.valid);
 
   restart_before_dump :
   cover property (@(posedge clk) disable iff (!rst_sync_n) record_refused && after_restart_q);

@@ -67,7 +67,7 @@ class SkIntegrator:
                                  'start_spectrum': base + seg['L'] + seg['M'],
                                  'end_spectrum': base + seg['L'] + seg['M'],
                                  'run': self.run})
-        # With L = M a complete record can wait for its dump; the restart or stop
+        # With L = M a complete record can wait for its dump. The restart or stop
         # refuses it with one start beat that carries abort, and the DMA counts it.
         if stopped:
             pulse = self.last_number + 1
