@@ -463,6 +463,11 @@ Test                  What it adds
 ``fifo_overflow``     AWREADY held low for 10,000 cycles while long records
                       arrive at full beat rate
 ``source_abort``      30% of records aborted by the source at a random beat
+``refused_start``     lone start beats with ``abort`` on both rings, with room,
+                      on a full ring, on a disabled ring, right after
+                      ``record_end`` and inside an open or a refused record;
+                      every drop pulse is checked to its cycle and no data of
+                      the beat may reach memory
 ``axi_error``         two SLVERR responses, each on a burst accepted with 32
                       bursts outstanding from both rings
 ``reset``             reset in mid-traffic, AXI valids checked low during reset

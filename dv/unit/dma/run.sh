@@ -49,6 +49,8 @@ run "${log2_points}" ring_full 4
 run "${log2_points}" fifo_overflow 5
 run "${log2_points}" source_abort 6
 run "${log2_points}" source_abort 7
+run "${log2_points}" refused_start 24
+run "${log2_points}" refused_start 25
 run "${log2_points}" burstless_abort 13
 run "${log2_points}" stray_response 14
 run "${log2_points}" aw_cycle 16

@@ -140,6 +140,44 @@ module tb_dma;
   int unsigned irq_count_setting[RINGS] = '{3, 5};
   int unsigned irq_timeout_setting[RINGS] = '{3000, 0};
 
+  // Refused start beats. The test predicts every drop of a ring, so each drop
+  // pulse is checked to its cycle and each header to its drop count.
+  typedef enum int {
+    REFUSED_ROOM,
+    REFUSED_FULL,
+    REFUSED_DISABLED,
+    REFUSED_AFTER_END,
+    REFUSED_OPEN,
+    REFUSED_IN_REFUSED
+  } refused_kind_e;
+  localparam int unsigned REFUSED_KINDS = 6;
+  // Every 8 bytes of a refused beat hold the marker, which no other beat can
+  // carry by chance, so the slave catches any of its data in memory
+  localparam logic [63:0] REFUSED_MARKER = 64'h5EF0_5ED0_DA7A_0B0B;
+  bit refused_test = 1'b0;
+  int unsigned refused_percent = 0;  // lone refused beat in the gap before a record
+  int unsigned open_percent = 0;  // refused beat in place of a later beat of a record
+  int unsigned after_end_percent = 0;  // refused beat in the cycle after record_end
+  int unsigned beat_drops[RINGS] = '{0, 0};  // drops decided by the beat on ctrl
+  bit quiet_arm[RINGS] = '{1'b0, 1'b0};  // ring holds no record at the beat
+  int unsigned drop_arrivals[RINGS][longint unsigned];
+  int unsigned drops_queued[RINGS] = '{0, 0};
+  int unsigned drops_predicted[RINGS] = '{0, 0};
+  longint unsigned reserve_words[RINGS] = '{0, 0};  // R, in words
+  int unsigned in_flight[RINGS] = '{0, 0};  // admitted and not yet published
+  longint unsigned tail_write_cycle[RINGS] = '{0, 0};
+  longint unsigned release_cycle[RINGS] = '{0, 0};
+  bit abort_unsettled[RINGS] = '{1'b0, 1'b0};
+  int unsigned abort_serial[RINGS] = '{0, 0};
+  bit host_hold[RINGS] = '{1'b0, 1'b0};
+  bit predicted_drop[RINGS][int unsigned];
+  int unsigned refused_serial_kind[RINGS][int unsigned];
+  int unsigned refused_sent[RINGS][REFUSED_KINDS];
+  int unsigned refused_covered[RINGS][REFUSED_KINDS];
+  int unsigned quiet_checks[RINGS] = '{0, 0};
+  longint unsigned quiet_until[RINGS] = '{0, 0};
+  logic [31:0] quiet_head[RINGS];
+
   int unsigned errors = 0;
   int slave_seed = 1;
   bit verbose = 1'b0;
@@ -163,6 +201,7 @@ module tb_dma;
     kfs_header_t              header;
     bit                       abort;
     int unsigned              abort_beat;
+    bit                       refused;
   endclass
 
   record_c sent_record[RINGS][int unsigned];
@@ -220,6 +259,8 @@ module tb_dma;
   task automatic drive_idle(int unsigned r);
     if (r == 0) ctrl0 <= '0;
     else ctrl1 <= '0;
+    beat_drops[r] <= 0;
+    quiet_arm[r]  <= 1'b0;
   endtask
 
   task automatic drive_beat(int unsigned r, record_c rec, int unsigned b);
@@ -229,6 +270,8 @@ module tb_dma;
     c.record_start = b == 0;
     c.record_end   = b == rec.beats - 1;
     c.length       = RECORD_LENGTH_W'(rec.length);
+    beat_drops[r] <= 0;
+    quiet_arm[r]  <= 1'b0;
     if (r == 0) begin
       ctrl0   <= c;
       data0   <= rec.beat_data[b];
@@ -468,6 +511,8 @@ module tb_dma;
           longint unsigned addr;
           addr = aw_queue[0].addr + w_beat * 16;
           check_owned(addr);
+          if (wdata[63:0] == REFUSED_MARKER || wdata[127:64] == REFUSED_MARKER)
+            fail($sformatf("data of a refused start beat written at %h", addr));
           memory[addr>>4] = wdata;
           if (wlast != (w_beat == aw_queue[0].len)) fail("WLAST on the wrong beat");
           if (wstrb != '1) fail("WSTRB not all ones");
@@ -638,6 +683,7 @@ module tb_dma;
     rec = sent_record[r][seen.first_spectrum_lo];
     if (rec.abort && rec.abort_beat != 0)
       fail($sformatf("ring %0d aborted record %0d published", r, rec.serial));
+    if (rec.refused) fail($sformatf("ring %0d refused start beat %0d published", r, rec.serial));
     if (rec.serial <= last_serial[r])
       fail($sformatf("ring %0d record %0d out of order", r, rec.serial));
     expect_header             = rec.header;
@@ -646,6 +692,18 @@ module tb_dma;
     expect_header.magic       = HEADER_MAGIC;
     expect_header.length      = rec.length;
     expect_header.drop_count  = rec.serial - last_serial[r] - 1;
+    if (refused_test) begin
+      // The count is the drops predicted since the previous header, and every
+      // record in the gap must be one of them
+      int unsigned predicted = 0;
+      for (int unsigned s = last_serial[r] + 1; s < rec.serial; s++) begin
+        if (predicted_drop[r].exists(s)) predicted++;
+        else fail($sformatf("ring %0d record %0d lost, predicted admitted", r, s));
+        if (refused_serial_kind[r].exists(s)) refused_covered[r][refused_serial_kind[r][s]]++;
+      end
+      expect_header.drop_count = 32'(predicted);
+      if (rec.serial > abort_serial[r]) abort_unsettled[r] = 1'b0;
+    end
     if (seen !== expect_header) begin
       fail($sformatf(
            "ring %0d record %0d header mismatch: drop_count %0d expected %0d, length %0d expected %0d",
@@ -691,11 +749,13 @@ module tb_dma;
       end
     end else if (rst_n && !in_reset && cycle > 10) begin
       for (int r = 0; r < RINGS; r++) begin
-        if (cycle >= host_hold_until[r] && cycle >= next_consume[r] && head[r] != tail_offset[r]) begin
+        if (!host_hold[r] && cycle >= host_hold_until[r] && cycle >= next_consume[r]
+            && head[r] != tail_offset[r]) begin
           longint unsigned words;
           words = consume(r);
           tail_offset[r] = (tail_offset[r] + words * 16) % ring_size[r];
           host_tail[r] <= 32'(tail_offset[r]);
+          tail_write_cycle[r] = cycle;
           next_consume[r] = cycle + random_range(0, host_delay_max[r]);
         end
       end
@@ -711,7 +771,13 @@ module tb_dma;
   always @(posedge clk) begin
     if (rst_n && !in_reset) begin
       for (int r = 0; r < RINGS; r++) begin
-        if (published_event[r]) published_count[r]++;
+        if (published_event[r]) begin
+          published_count[r]++;
+          if (refused_test) begin
+            if (in_flight[r] == 0) fail($sformatf("ring %0d publication not predicted", r));
+            else in_flight[r]--;
+          end
+        end
         if (dropped_event[r]) begin
           dropped_count[r]++;
           if (verbose) $display("note @%0d: ring %0d drop event", cycle, r);
@@ -779,6 +845,290 @@ module tb_dma;
     end
     awvalid_before = awvalid;
   end
+
+  // REFUSED START BEATS
+  // A drop counted in cycle c pulses from c+2, one per cycle, and a refused
+  // beat is counted in the cycle after it, so a beat seen here in cycle k
+  // gives its drops from k+3 on.
+  always @(posedge clk) begin
+    if (refused_test && rst_n && !in_reset) begin
+      for (int r = 0; r < RINGS; r++) begin
+        kfs_record_ctrl_t c;
+        bit               pulse_expected;
+        c = (r == 0) ? ctrl0 : ctrl1;
+
+        // Drop pulses
+        if (c.valid && c.record_start && c.abort && beat_drops[r] == 0)
+          fail($sformatf("ring %0d refused start beat without a prediction", r));
+        if (beat_drops[r] != 0) begin
+          if (!drop_arrivals[r].exists(cycle + 3)) drop_arrivals[r][cycle+3] = 0;
+          drop_arrivals[r][cycle+3] += beat_drops[r];
+          drops_predicted[r] += beat_drops[r];
+        end
+        if (drop_arrivals[r].exists(cycle)) begin
+          drops_queued[r] += drop_arrivals[r][cycle];
+          drop_arrivals[r].delete(cycle);
+        end
+        pulse_expected = drops_queued[r] != 0;
+        if (dropped_event[r] !== pulse_expected)
+          fail($sformatf(
+               "ring %0d drop pulse %0b, expected %0b with %0d drops queued",
+               r,
+               dropped_event[r],
+               pulse_expected,
+               drops_queued[r]
+               ));
+        if (pulse_expected) drops_queued[r]--;
+
+        // Nothing moves for a refused beat on a ring that holds no record
+        if (quiet_until[r] != 0 && c.valid && c.record_start && !c.abort) quiet_until[r] = 0;
+        if (cycle < quiet_until[r]) begin
+          if (awvalid && ring_of(awaddr) == r)
+            fail($sformatf("ring %0d burst after a refused start beat", r));
+          if (head[r] !== quiet_head[r])
+            fail($sformatf("ring %0d head moved after a refused start beat", r));
+          if (published_event[r])
+            fail($sformatf("ring %0d publication after a refused start beat", r));
+        end
+        if (quiet_arm[r]) begin
+          quiet_until[r] = cycle + 300;
+          quiet_head[r]  = head[r];
+          quiet_checks[r]++;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned beat_bytes(int unsigned r);
+    return (r == 0) ? DUMP_W / 8 : AXI_DATA_W / 8;
+  endfunction
+
+  function automatic longint unsigned record_words(int unsigned length);
+    return (longint'(length) + 15) / 16;
+  endfunction
+
+  // Integrator record length on ring 0, a filterbank length on ring 1
+  function automatic int unsigned refused_length(int unsigned r);
+    if (r == 0) return HEADER_BYTES + 18 * POINTS / 2;
+    return HEADER_BYTES + 16 * random_range(1, 64);
+  endfunction
+
+  // F from the model, (T - R - 1) mod S in words
+  function automatic longint unsigned free_words(int unsigned r);
+    longint unsigned size = ring_size[r] / 16;
+    return (tail_offset[r] / 16 + size - reserve_words[r] - 1) % size;
+  endfunction
+
+  function automatic bit watchdog();
+    return cycle > max_cycles;
+  endfunction
+
+  // Wait until a record of the given words is admitted for certain. F lags
+  // tail writes and released space by up to five cycles, and at most one
+  // other record may be open, so that a header slot is free at its end.
+  function automatic bit room_certain(int unsigned r, longint unsigned words);
+    return in_flight[r] <= 1 && cycle > tail_write_cycle[r] + 8 && cycle > release_cycle[r] + 8
+        && free_words(r) >= words;
+  endfunction
+
+  task automatic wait_room(int unsigned r, longint unsigned words);
+    while (!watchdog() && !room_certain(r, words)) @(posedge clk);
+  endtask
+
+  task automatic wait_ring_idle(int unsigned r, bit consumed, bit settled);
+    while (!watchdog() && !(in_flight[r] == 0 && (!settled || !abort_unsettled[r])
+                            && cycle > tail_write_cycle[r] + 8 && cycle > release_cycle[r] + 8
+                            && (!consumed || head[r] == tail_offset[r])))
+      @(posedge clk);
+    if (in_flight[r] == 0 && reserve_words[r] != head[r] / 16)
+      fail($sformatf("ring %0d head %h differs from the model's R", r, head[r]));
+  endtask
+
+  // Drive one refused start beat in the current cycle
+  task automatic drive_refused(int unsigned r, int unsigned drops, refused_kind_e kind,
+                               int unsigned length);
+    record_c                         rec = new();
+    kfs_record_ctrl_t                c;
+    logic             [HEADER_W-1:0] bits;
+
+    rec.ring                           = r;
+    rec.serial                         = next_serial[r]++;
+    rec.length                         = length;
+    rec.refused                        = 1'b1;
+
+    sent_record[r][rec.serial]         = rec;
+    predicted_drop[r][rec.serial]      = 1'b1;
+    refused_serial_kind[r][rec.serial] = kind;
+    refused_sent[r][kind]++;
+    sent_count[r]++;
+
+    c              = '0;
+    c.valid        = 1'b1;
+    c.record_start = 1'b1;
+    c.abort        = 1'b1;
+    c.length       = RECORD_LENGTH_W'(rec.length);
+    for (int k = 0; k < HEADER_W / 64; k++) bits[k*64+:64] = REFUSED_MARKER;
+    beat_drops[r] <= drops;
+    quiet_arm[r]  <= drops == 1 && in_flight[r] == 0 && !abort_unsettled[r]
+                     && ring_outstanding[r] == 0;
+    if (r == 0) begin
+      ctrl0   <= c;
+      data0   <= {(DUMP_W / 64) {REFUSED_MARKER}};
+      header0 <= kfs_header_t'(bits[$bits(kfs_header_t)-1:0]);
+    end else begin
+      ctrl1   <= c;
+      data1   <= {(AXI_DATA_W / 64) {REFUSED_MARKER}};
+      header1 <= kfs_header_t'(bits[$bits(kfs_header_t)-1:0]);
+    end
+  endtask
+
+  task automatic send_lone_refused(int unsigned r, refused_kind_e kind, int unsigned length);
+    @(posedge clk);
+    drive_refused(r, 1, kind, length);
+    @(posedge clk);
+    drive_idle(r);
+  endtask
+
+  // One record, admitted or refused as predicted. A nonzero open_beat puts a
+  // refused start beat in place of that beat, and after_end puts one in the
+  // cycle after record_end.
+  task automatic send_predicted(int unsigned r, record_c rec, bit admitted, int unsigned open_beat,
+                                bit after_end);
+    longint unsigned words = record_words(rec.length);
+    for (int unsigned b = 0; b < rec.beats; b++) begin
+      while (b != 0 && ($urandom % 100) < beat_gap_percent[r]) begin
+        @(posedge clk);
+        drive_idle(r);
+      end
+      @(posedge clk);
+      if (b != 0 && b == open_beat) begin
+        rec.abort      = 1'b1;
+        rec.abort_beat = b;
+        if (admitted) begin
+          // R moves back to the record's start
+          in_flight[r]--;
+          reserve_words[r] = (reserve_words[r] + ring_size[r] / 16 - words) % (ring_size[r] / 16);
+          release_cycle[r] = cycle;
+          abort_unsettled[r] = 1'b1;
+          abort_serial[r] = rec.serial;
+          predicted_drop[r][rec.serial] = 1'b1;
+          drive_refused(r, 2, REFUSED_OPEN, refused_length(r));
+        end else begin
+          drive_refused(r, 1, REFUSED_IN_REFUSED, refused_length(r));
+        end
+        @(posedge clk);
+        drive_idle(r);
+        return;
+      end
+      drive_beat(r, rec, b);
+      if (b == 0) begin
+        sent_count[r]++;
+        if (admitted) begin
+          in_flight[r]++;
+          reserve_words[r] = (reserve_words[r] + words) % (ring_size[r] / 16);
+        end else begin
+          predicted_drop[r][rec.serial] = 1'b1;
+          beat_drops[r] <= 1;
+        end
+      end
+    end
+    @(posedge clk);
+    if (after_end) begin
+      drive_refused(r, 1, REFUSED_AFTER_END, refused_length(r));
+      @(posedge clk);
+    end
+    drive_idle(r);
+  endtask
+
+  function automatic int unsigned pick_open_beat(record_c rec);
+    if (rec.beats < 2 || ($urandom % 100) >= open_percent) return 0;
+    return random_range(1, rec.beats - 1);
+  endfunction
+
+  // Active ring with room, a lone refused beat somewhere in the gap
+  task automatic refused_active_step(int unsigned r, bit last);
+    int unsigned gap = random_range(record_gap_min[r], record_gap_max[r]);
+    int unsigned lone_at = random_range(0, gap);
+    int unsigned open_beat;
+    bit          after_end;
+    record_c     rec;
+    repeat (lone_at) @(posedge clk);
+    if (!last && ($urandom % 100) < refused_percent) begin
+      int unsigned length = refused_length(r);
+      wait_room(r, record_words(length));
+      send_lone_refused(r, REFUSED_ROOM, length);
+    end
+    repeat (gap - lone_at + 1) @(posedge clk);
+    rec = make_record(r, random_range(beats_min[r], beats_max[r]));
+    wait_room(r, record_words(rec.length));
+    open_beat = last ? 0 : pick_open_beat(rec);
+    after_end = !last && open_beat == 0 && ($urandom % 100) < after_end_percent;
+    send_predicted(r, rec, 1'b1, open_beat, after_end);
+  endtask
+
+  // The host holds tail while records are sent one at a time until no record
+  // fits, then refused beats meet the full ring
+  task automatic refused_full_phase(int unsigned r);
+    longint unsigned min_words = record_words(HEADER_BYTES + beat_bytes(r));
+    record_c         rec;
+    host_hold[r] = 1'b1;
+    forever begin
+      longint unsigned free;
+      wait_ring_idle(r, 1'b0, 1'b0);
+      if (watchdog()) break;
+      free = free_words(r);
+      if (free < min_words) break;
+      repeat (random_range(2, 30)) @(posedge clk);
+      rec = make_record(r, random_range(beats_min[r], beats_max[r]));
+      send_predicted(r, rec, record_words(rec.length) <= free, 0, 1'b0);
+    end
+    repeat (random_range(2, 40)) @(posedge clk);
+    send_lone_refused(r, REFUSED_FULL, refused_length(r));
+    repeat (random_range(2, 40)) @(posedge clk);
+    rec = make_record(r, random_range(2, beats_max[r]));
+    send_predicted(r, rec, 1'b0, ($urandom % 2) ? random_range(1, rec.beats - 1) : 0, $urandom % 2);
+    repeat (random_range(2, 40)) @(posedge clk);
+    send_lone_refused(r, REFUSED_FULL, refused_length(r));
+    repeat (random_range(2, 40)) @(posedge clk);
+    host_hold[r] = 1'b0;
+    wait_ring_idle(r, 1'b1, 1'b0);
+  endtask
+
+  // Ring disabled with nothing held, so that it restarts at the host's tail
+  task automatic refused_disabled_phase(int unsigned r);
+    record_c rec;
+
+    // A later record publishes after an aborted one, so its slot is gone
+    if (abort_unsettled[r]) begin
+      rec = make_record(r, random_range(beats_min[r], beats_max[r]));
+      wait_room(r, record_words(rec.length));
+      send_predicted(r, rec, 1'b1, 0, 1'b0);
+    end
+    wait_ring_idle(r, 1'b1, 1'b1);
+    @(posedge clk);
+    ring_setup[r].enable <= 1'b0;
+    repeat (random_range(3, 40)) @(posedge clk);
+    send_lone_refused(r, REFUSED_DISABLED, refused_length(r));
+    repeat (random_range(2, 40)) @(posedge clk);
+    rec = make_record(r, random_range(2, beats_max[r]));
+    send_predicted(r, rec, 1'b0, ($urandom % 2) ? random_range(1, rec.beats - 1) : 0, $urandom % 2);
+    repeat (random_range(2, 40)) @(posedge clk);
+    send_lone_refused(r, REFUSED_DISABLED, refused_length(r));
+    repeat (random_range(2, 40)) @(posedge clk);
+    ring_setup[r].enable <= 1'b1;
+    reserve_words[r] = tail_offset[r] / 16;
+    repeat (12) @(posedge clk);
+  endtask
+
+  task automatic refused_source(int unsigned r);
+    for (int unsigned i = 0; i < records_per_ring[r]; i++) begin
+      if (watchdog()) break;
+      if (i % 12 == 5) refused_full_phase(r);
+      else if (i % 12 == 9) refused_disabled_phase(r);
+      else refused_active_step(r, i + 1 == records_per_ring[r]);
+    end
+    sources_done[r] = 1'b1;
+  endtask
 
   // RING SETUP
   task automatic setup_rings();
@@ -925,6 +1275,21 @@ module tb_dma;
         irq_timeout_setting = '{0, 0};
         irq_monitor         = 1'b0;
       end
+      "refused_start": begin
+        refused_test      = 1'b1;
+        refused_percent   = 30;
+        open_percent      = 25;
+        after_end_percent = 25;
+        records_per_ring  = '{40, 60};
+        beats_max         = '{6, 40};
+        record_gap_min    = '{300, 20};
+        record_gap_max    = '{800, 300};
+        ring_size         = '{16384, 8192};
+        latency_max       = 300;
+        host_delay_max    = '{100, 100};
+        expect_drops      = 1'b1;
+        max_cycles        = 800000;
+      end
       "reset": begin
         records_per_ring = '{60, 120};
         beats_max        = '{8, 40};
@@ -968,11 +1333,13 @@ module tb_dma;
     fork
       begin
         if (test_name == "irq_settings") irq_settings_sequence();
+        else if (refused_test) refused_source(0);
         else if (full_rate) rate_source(0);
         else random_source(0);
       end
       begin
         if (test_name == "irq_settings");
+        else if (refused_test) refused_source(1);
         else if (full_rate) rate_source(1);
         else random_source(1);
       end
@@ -1145,6 +1512,36 @@ module tb_dma;
       fail("no source abort happened");
     if (aw_queue.size() != 0)
       fail($sformatf("%0d accepted bursts never sent their write data", aw_queue.size()));
+    if (refused_test) begin
+      for (int r = 0; r < RINGS; r++) begin
+        $display("ring %0d: refused beats room %0d full %0d disabled %0d after end %0d", r,
+                 refused_sent[r][REFUSED_ROOM], refused_sent[r][REFUSED_FULL],
+                 refused_sent[r][REFUSED_DISABLED], refused_sent[r][REFUSED_AFTER_END]);
+        $display(
+            "ring %0d: refused beats open %0d in refused %0d, drops predicted %0d, idle checks %0d",
+            r, refused_sent[r][REFUSED_OPEN], refused_sent[r][REFUSED_IN_REFUSED],
+            drops_predicted[r], quiet_checks[r]);
+        for (int k = 0; k < REFUSED_KINDS; k++) begin
+          refused_kind_e kind = refused_kind_e'(k);
+          if (refused_sent[r][k] == 0)
+            fail($sformatf("ring %0d sent no refused beat of kind %s", r, kind.name()));
+          if (refused_covered[r][k] != refused_sent[r][k])
+            fail($sformatf(
+                 "ring %0d: %0d of %0d refused beats of kind %s followed by a published header",
+                 r,
+                 refused_covered[r][k],
+                 refused_sent[r][k],
+                 kind.name()
+                 ));
+        end
+        if (quiet_checks[r] == 0) fail($sformatf("ring %0d refused no beat while idle", r));
+        if (drops_queued[r] != 0 || drop_arrivals[r].size() != 0)
+          fail($sformatf("ring %0d predicted drops never pulsed", r));
+        if (dropped_count[r] != drops_predicted[r])
+          fail($sformatf(
+               "ring %0d dropped %0d, predicted %0d", r, dropped_count[r], drops_predicted[r]));
+      end
+    end
     if (fault != "" && faults_injected == 0) fail($sformatf("fault %s never injected", fault));
     if (halt_expected) begin
       // Every error response comes before the halt, and the halt adds one event
