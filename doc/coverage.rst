@@ -102,15 +102,16 @@ In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
 The last run of ``.ci/run`` on a clean clone of this tree passed every step
-in 2,242 s (37 minutes 22 seconds), with one layout run in detailed routing
-beside it for its first 20 minutes: lint 55 s, elab 58 s, coverage 1,604 s
-(the top-level suite 1,599 s, 84 of 84 runs, and ``ram_unit`` 1,090 s of
-it), mutants 520 s (35 of 36 caught and the survivor proved equivalent, see
-Mutants below) and formal beside them, all 28 tasks passing. A run before it
-the same day, beside two layout runs that held free memory under 2 GB, failed
-on two time limits: the coverage build of the control unit test passed its
-600 s limit (it takes about 8 minutes on a loaded machine), and the ``ctrl``
-proof its 10-minute sby limit. Both limits were raised (900 s and 30 minutes).
+in 1,651 s (27 minutes 31 seconds), beside one layout run in detailed
+routing for all of it and a full-size target run for its first 25 minutes:
+lint 22 s, elab 36 s, coverage 1,049 s (the top-level suite 1,046 s, 85 of
+85 runs, and ``ram_unit`` 608 s of it), mutants 543 s (35 of 36 caught and
+the survivor proved equivalent, see Mutants below) and formal beside them,
+all 28 tasks passing. An earlier run, beside two layout runs that held free
+memory under 2 GB, failed on two time limits: the coverage build of the
+control unit test passed its 600 s limit (it takes about 8 minutes on a
+loaded machine), and the ``ctrl`` proof its 10-minute sby limit. Both limits
+were raised (900 s and 30 minutes).
 
 An earlier rehearsal, beside layout runs, a netlist build and a full-size
 timing run, took 64 minutes 49 seconds. There the formal task ``reach1`` ran
@@ -182,18 +183,18 @@ dma         614/618 (99.4%)     278/283 (98.2%)
 fft         332/336 (98.8%)     106/106 (100.0%)
 filterbank  386/386 (100.0%)    124/125 (99.2%)
 ingress     632/649 (97.4%)     364/384 (94.8%)
-integrator  138/138 (100.0%)    34/34 (100.0%)
+integrator  147/147 (100.0%)    36/36 (100.0%)
 pfb         154/154 (100.0%)    36/36 (100.0%)
 separate    164/164 (100.0%)    51/51 (100.0%)
 sk          330/330 (100.0%)    94/94 (100.0%)
 stokes      123/124 (99.2%)     33/34 (97.1%)
-**total**   3436/3470 (99.0%)   1344/1376 (97.7%)
+**total**   3445/3479 (99.0%)   1346/1378 (97.7%)
 ==========  ==================  ==================
 
 The twiddle tables are now one constant per entry bit, so they hold far fewer
 points than before. Without the two generated constant tables
 (``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
-reaches 3188/3201 lines (99.6%) and 1105/1120 branches (98.7%).
+reaches 3197/3210 lines (99.6%) and 1107/1122 branches (98.7%).
 
 Both totals pass the 90% mark, and ``make coverage`` passes. One cover point,
 ``filterbank_record_aborted``, is reached only in the filterbank unit test,
@@ -255,34 +256,36 @@ scenarios only.
 =============================  ==================================================  =======
 Cover point                    Condition                                           Count
 =============================  ==================================================  =======
-``commit_while_running``       the ingress takes an armed commit while running     26
-``commit_completed``           a commit reaches the last unit                      26
+``commit_while_running``       the ingress takes an armed commit while running     38
+``commit_completed``           a commit reaches the last unit                      38
 ``late_arm_refused``           an arm of a passed spectrum is refused              3
-``start_on_pps``               a start is taken on an accepted PPS edge            10
+``start_on_pps``               a start is taken on an accepted PPS edge            11
 ``pps_missing_flagged``        a missing PPS edge is flagged                       17
 ``pps_doubled_flagged``        a doubled PPS edge is flagged                       11
-``apb_error_response``         an APB access ends with PSLVERR                     60
+``apb_error_response``         an APB access ends with PSLVERR                     64
 ``table_write_refused``        a unit refuses a table access                       15
 ``pfb_coef_answer_at_bound``   the PFB answers a coefficient read in cycle r+4,    2,204
                                its bound, where r is the request's first cycle
 ``histogram_answer_at_bound``  the ingress answers a histogram request in r+4,     516
                                its bound
-``fb_gain_answered``           the filterbank answers a gain table request         35,357
+``fb_gain_answered``           the filterbank answers a gain table request         38,429
 ``interrupt_raised``           the interrupt output rises                          138
 ``drain_at_stop_bound``        the chain first goes idle exactly B cycles after    3
                                a STOP's access cycle
-``reset_while_running``        rst_n is asserted while the chain runs              40
+``reset_while_running``        rst_n is asserted while the chain runs              44
 ``zero_filled_cycle``          a lane valid drops while running                    17
 ``histogram_forwarded``        two histogram samples meet on one bin               488
-``fft_stage_overflow``         an FFT stage saturates                              48,790
-``stokes_saturated``           a Stokes product saturates                          2,246
+``fft_stage_overflow``         an FFT stage saturates                              50,677
+``stokes_saturated``           a Stokes product saturates                          2,312
 ``sk_block_blanked``           a release pass carries a blanked SK block           2,280
 ``sk_block_blanked_by_diode``  the blanked block holds a diode transition          1,928
-``sk_block_flagged``           a release pass carries a flagged channel            1,252
+``sk_block_flagged``           a release pass carries a flagged channel            1,651
 ``sk_s2_saturated``            a released S2 sum is at full scale                  384
-``stop_during_dump``           a stop reaches the integrator with a record open    74
-``restart_mid_record``         a restart reaches it with a record open             11
-``integrator_record_aborted``  the integrator aborts a record                      83
+``stop_during_dump``           a stop reaches the integrator with a record open    79
+``restart_mid_record``         a restart reaches it with a record open             14
+``integrator_record_aborted``  the integrator aborts a record                      89
+``restart_before_dump``        a restart drops a complete record before its dump   3
+``stop_before_dump``           a stop drops a complete record before its dump      4
 ``filterbank_record_aborted``  the filterbank aborts a record                      0
 ``ring_full_drop_integrator``  ring 0 refuses a record for lack of space           28
 ``ring_full_drop_filterbank``  ring 1 refuses a record for lack of space           3

@@ -525,6 +525,16 @@ the check. Every row passed
      - 0
      - 2,693
      - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=0,LATENCY=0``
+     - 31,586, 33,358
+     - 0
+     - 747.7
+     - 1,318.9
+     - 43.3
+     - 21.8
+     - 0
+     - 4,371
+     - pass
    * - ``kfs_fft_sdf_stage:10:STAGE=6,LATENCY=141``
      - 10,884, 10,971
      - 0

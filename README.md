@@ -129,13 +129,13 @@ initial state on fixed seeds.
 | Reset, 2^10 | reset alone, in mid-traffic, and an access in the first cycle after it ends | `reset_first_cycle` (accesses in the first cycle after `rst_n` rises and after the internal reset releases), `reset_mid_spectrum`, `halt_reset_running` and the reset probe pass, as do the reset cases of the ingress, PFB, separation, DMA and control unit tests | `make coverage` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Top-level runs at 2^10, the 83 scenarios of `dv/tests/cases` and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 84 of 84 | `make coverage` |
+| Top-level runs at 2^10, the 84 scenarios of `dv/tests/cases` at that size and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 85 of 85 | `make coverage` |
 | Unit tests and the model's own tests, the other 12 entries of `dv/tests/suite.txt` | all pass | 12 of 12 | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
 | Line and branch coverage, 2^10 suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.0% lines, 97.7% branches, cover points all hit but `filterbank_record_aborted` (Known issues), 29 points excluded by 18 rules, each with its reason | `make coverage` |
 | Planted faults, the 36 rows of `dv/mutants/mutants.tsv` (18 control, 18 data) | every one caught, at most two waived as equivalent | 35 of 36 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity | every task passes, a bounded one with its depth | 28 of 28 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), and every table answer within its unit's bound. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
-| Wall time of `make ci` | about half an hour | 37 min 22 s for `.ci/run` on a clean clone, beside one layout run for its first 20 minutes (formal beside the rest, ending with them) | `make ci` |
+| Wall time of `make ci` | about half an hour | 27 min 31 s for `.ci/run` on a clean clone, beside one layout run and, for its first 25 minutes, the full-size target run (formal beside the rest, ending with them) | `make ci` |
 | Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 30 of 36 pieces pass, all at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. 6 pieces are not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check. `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
@@ -148,7 +148,9 @@ tests are those given in their notes.
 The figures of `make targets`, `make synth` and `make timing` were measured on
 the RTL of this tree. `make targets` took 58 minutes and its largest process
 3.3 GB, before the FFT unit test at 2^17 joined it, which took 464 s when run
-alone beside layout runs. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
+alone beside layout runs. After the integrator's last change, its full-size
+case and target runs (`dv/tb/run_full.sh`) ran again in 34 minutes beside
+layout and CI runs and gave the same figures. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
 and `kfs_separate` were synthesized and timed again after their busy outputs
 were added, and `kfs_integrator` after its lost-record mark, as the notes on
 synthesis and timing say. Units are timed one at a
@@ -217,8 +219,6 @@ of the design.
   below the mean ratio. Every channel of an 8-spectrum run would need about
   10 dB more, two more bits of FFT data and one or two more twiddle bits,
   and the wider delay lines do not fit the 44 Mbit limit.
-- The last CI run took 37 minutes 22 seconds, beside a layout run for its
-  first 20 minutes, against the half hour that CI aims at.
 - CI measures the targets only at reduced size (`full_rate` on the RTL at
   2^10, and the model checks of `model_unit`). The 2^17 figures come from
   `make targets`, which takes about an hour and runs outside CI.
