@@ -595,6 +595,26 @@ the check. Every row passed
      - 0
      - 5,026
      - pass
+   * - ``kfs_pfb_memory:10``
+     - 20,935, 22,425
+     - 0
+     - 938.9
+     - 1,354.2
+     - 43.7
+     - 9.6
+     - 0
+     - 3,404
+     - pass
+   * - ``kfs_integrator:10``
+     - 29,909, 33,479
+     - 0
+     - 879.9
+     - 1,631.2
+     - 38.5
+     - 6.8
+     - 0
+     - 5,458
+     - pass
 
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
@@ -649,33 +669,68 @@ threads beside ``kfs_integrator`` and a CI run, took 5,026 s including a
 20-minute pause for memory, and peaked at 12.0 GB. Its worst hold path at BC
 (+7.2 ps) is, like those of ``kfs_sk_control``, into a RAM macro.
 
+``kfs_pfb_memory:10`` failed its first attempt in the final report. Its
+earlier runs had stopped with about 1,100 shorts on M4, where nets to the
+pins of one of its 28 ``fakeram7_64x21`` macros crossed the next macro. These
+macros are 5.5 µm wide with about 50 pins on one 11 µm edge, and with the
+2 µm halo the router had no channel to reach them. ``syn/config.mk`` now
+gives this piece a 6 µm halo, which leaves 12 µm between macros, and 30%
+utilization for the room the halos take (at 10 µm the macros did not fit the
+core). With that, detailed routing ended with no violation in 22 minutes and
+peaked at 13.3 GB. The final report then failed its supply check (PSM-0069),
+because one macro had no via from its M4 supply pins to M5. The platform's
+M5 straps repeat every 5.4 µm, and the pins of a ``fakeram7_64x21`` span
+5.41 µm, so a macro can lie with no strap wholly over them. The pieces with
+that macro (``kfs_pfb_memory`` and ``kfs_integrator``) now take
+``syn/pdn_narrow.tcl``, the platform grid with a second set of M5 straps
+halfway between the first, so a strap lies over the pins wherever the macro
+sits. A probe of the power grid alone on the first attempt's floorplan found
+one macro without an M4 to M5 via on the platform grid and none with the
+denser straps. The second attempt passed (row above), in 3,404 s with four
+threads including 7 minutes held before detailed routing, and peaked at
+13.6 GB. ``kfs_sk_control``, the other piece with these
+macros, was laid out on the platform grid and passed its supply check.
+
+``kfs_integrator`` was laid out after its lost-record mark was added, with
+the denser M5 straps of ``syn/pdn_narrow.tcl`` for its 55
+``fakeram7_64x21`` macros. It passed on its first completed run, in 5,458 s
+including 38 minutes held before detailed routing while another run had the
+memory, and peaked at 13.2 GB. Its worst hold path at BC (+6.8 ps) is into a
+RAM macro, like those of ``kfs_sk_control`` and ``kfs_filterbank``.
+
+The lane stage with ``STAGE`` 0 (64-word delay in flops at 10) passed on its
+first run, in 4,371 s including 14 minutes held before detailed routing
+while another run had the memory. It peaked at 15.2 GB.
+
 Not run
 -------
 
-These 6 pieces of ``PNR_PIECES`` have no layout yet: ``kfs_integrator``,
-``kfs_separate`` at 13, the lane stage with ``STAGE`` 0, both
-``kfs_dma_ring`` pieces and ``kfs_pfb_memory``. No attempt counts for
-any of them, because every run so far ended without a result for lack of
-memory or machine time:
+These pieces of ``PNR_PIECES`` have no passing layout yet:
 
-- ``kfs_integrator`` ran into detailed routing three times. The latest run
-  was killed by the kernel at 13.0 GB in the fourth iteration of detailed
-  routing (464 violations left), beside another layout run and a CI run, and
-  the two before ended the same way or were stopped to free memory.
-- ``kfs_pfb_memory`` was killed by the kernel once, stopped by hand once, and
-  in the latest run stopped by hand after 18 iterations of detailed routing
-  at 10.4 GB, to let two other runs finish. That run still had about 1,100
-  violations, most of them shorts on M4 where nets of one RAM macro are
-  routed over a neighbouring macro with the 2 µm halo, so its next run
-  should have a wider macro halo.
-- ``kfs_dma_ring`` with ``RING`` 1 was stopped by hand in global routing to
-  free the machine for a CI run.
-- ``kfs_separate`` at 13, ring 0 of ``kfs_dma`` at 13 and the lane stage with
-  ``STAGE`` 0 did not start.
+- ``kfs_dma_ring`` with ``RING`` 1 failed its first attempt on hold at the
+  fast corner. Every net was routed with no DRC violation, setup held
+  (+357.9 ps at WC, +770.5 ps at BC) and so did hold at WC (+51.1 ps), but
+  hold at BC was -7.1 ps on three paths from FIFO write-data flops
+  (``u_fifo.g_bank[0].u_ram.g_macros.group_wr_data_q``) into the
+  ``wdata_in`` pins of a ``fakeregfile_128x64``. The macro's clock pin sits
+  at the end of a long routed branch, 23 ps after the flop's clock, and its
+  library hold time is 50 ps, so the 10 ps hold margin of the repair left
+  too little once the wires were routed. The run took 3,365 s with four
+  threads, including the hold before detailed routing, and peaked at
+  11.3 GB. ``syn/config.mk`` now has the DMA ring pieces repair hold to
+  30 ps, still a repair target and not a constraint. An earlier run had
+  been stopped in the first iteration of detailed routing to free memory,
+  and counts as no attempt.
+- ``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at 13 did not start.
+  Each has 42,000 to 45,000 cells and needs the machine alone, and the
+  machine time went to the pieces above.
 
-Detailed routing sets the memory. ``kfs_sk_control`` and ``kfs_pfb_memory``,
-whose RAM macros widen the die, need 10 to 11 GB, ``kfs_integrator`` more
-than 13 GB, a lane stage of 11,000 to
-15,600 cells 3.6 to 5.4 GB, and ``kfs_ingress`` (34,000 cells) peaked at
-11.9 GB. The 42,000 to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0
-of ``kfs_dma`` at 13) must run alone.
+Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
+``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
+ring 1 of the DMA 11.3 GB, a lane stage of 11,000 to 15,600 cells 3.6 to
+5.4 GB, the lane stage with ``STAGE`` 0 (31,600 cells, mostly flops)
+15.2 GB, and ``kfs_ingress`` (34,000 cells) peaked at 11.9 GB. On this
+machine of 24 GB two such runs do not fit side by side, so we held each run
+before detailed routing until the one ahead of it had finished. The 42,000
+to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at
+13) must run alone.

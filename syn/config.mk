@@ -77,6 +77,13 @@ export PLACE_DENSITY ?= 0.55
 # writes a macro, was laid out before this was set and met hold at +2.3 ps.
 KFS_HOLD_MARGIN_TOPS = kfs_sk_control kfs_pfb_memory kfs_integrator \
                        kfs_filterbank kfs_separate kfs_dma_ring
+# Ring 1 of the DMA failed BC hold by 7.1 ps after repair to 10 ps: the
+# clock pin of a fakeregfile_128x64 sits at the end of a long routed branch,
+# and the routed wires took 17 ps from its FIFO write-data paths. The DMA
+# ring pieces repair hold to 30 ps.
+ifeq ($(KFS_TOP),kfs_dma_ring)
+export HOLD_SLACK_MARGIN ?= 30
+endif
 ifneq ($(filter $(KFS_TOP),$(KFS_HOLD_MARGIN_TOPS)),)
 export HOLD_SLACK_MARGIN ?= 10
 endif
