@@ -95,44 +95,43 @@ and never holds stale words.
 
 An integration whose block 0 dump has not begun and whose last SK block has
 not been released by the restart spectrum A, or by the end of the run, is
-incomplete and is discarded without a count. Block 0 begins the dump of record r with the release pass in
-spectrum B_r + L + M, and block 15 releases the last SK block of integration
-r in the pass of spectrum B_r + 31L/16. For L > M the dump therefore starts
-before the record is complete, and a restart or a stop during the dump
-aborts it and counts it.
+incomplete and is discarded without a count. Block 0 begins the dump of record
+r with the release pass in spectrum B_r + L + M, and block 15 releases the
+last SK block of integration r in the pass of spectrum B_r + 31L/16. For L > M
+the dump therefore starts before the record is complete, and a restart or a
+stop during the dump aborts it and counts it.
 
 For L = M the record is complete L/16 spectra before its dump begins. The
 integrator sets a pending mark at the end of block 15's release pass in
 spectrum B_r + 31L/16. Block 0's dump pass that opens the record clears it,
-and so does every ``restart`` and ``stop`` pulse, and reset. A pulse that finds
-the mark set sends one beat with ``valid``, ``record_start`` and ``abort``
-high and the record's length, in place of the record. Pulses pass through the
-same control pipeline as release beats, so this beat, like the abort of an
-open record, leaves four cycles after the pulse reaches the integrator port,
-and at least one cycle after the ``record_end`` of the previous record. It
-leaves the header unchanged. The DMA refuses a record whose first beat
-carries ``abort`` and counts it once, so the loss appears in STAT_DROPPED0
-and in the ``drop_count`` of the next ring 0 record that completes after it
-(Output DMA note, Header), as an aborted record does. This covers a restart
-with A from B_r + 31L/16 + 1 to B_r + 2L, and a stop whose last spectrum is
-from B_r + 31L/16 to B_r + 2L - 1. For the record with base 67 at
-L = M = 64, run started at spectrum 3, these are A = 192 to 195. The mark is
-never set while a record is open at the release stream, because with L = M
-block 15's pass that completes integration r is the last dump pass of
+and so does every ``restart`` and ``stop`` pulse, and reset. A pulse that
+finds the mark set sends one beat with ``valid``, ``record_start`` and
+``abort`` high and the record's length, in place of the record. Pulses pass
+through the same control pipeline as release beats, so this beat, like the
+abort of an open record, leaves four cycles after the pulse reaches the
+integrator port, and at least one cycle after the ``record_end`` of the
+previous record. It leaves the header unchanged. The DMA refuses a record
+whose first beat carries ``abort`` and counts it once, so the loss appears in
+STAT_DROPPED0 and in the ``drop_count`` of the next ring 0 record that
+completes after it (Output DMA note, Header), as an aborted record does. This
+covers a restart with A from B_r + 31L/16 + 1 to B_r + 2L, and a stop whose
+last spectrum is from B_r + 31L/16 to B_r + 2L - 1. For the record with base
+67 at L = M = 64, run started at spectrum 3, these are A = 192 to 195. The
+mark is never set while a record is open at the release stream, because with L
+= M block 15's pass that completes integration r is the last dump pass of
 record r - 1.
 
 Header
 ------
 
-The header is built during the record's 16 dumps. Each dump pass updates
-it two cycles before the pass's first dump beat leaves, so it is final two
-cycles before block 15's first dump beat and stays unchanged until two cycles
-before the first beat of the next dumped record, which reloads it. The beat
-of a lost record does not reload it. The
-DMA samples it on the ``record_end`` beat only, which always lies inside this
-interval. Fields the DMA fills (``record_type``, ``version``,
-``magic``, ``length``, ``drop_count``) are sent as zero, as are ``format``,
-``masked_channels`` and ``reserved_15``.
+The header is built during the record's 16 dumps. Each dump pass updates it
+two cycles before the pass's first dump beat leaves, so it is final two cycles
+before block 15's first dump beat and stays unchanged until two cycles before
+the first beat of the next dumped record, which reloads it. The beat of a lost
+record does not reload it. The DMA samples it on the ``record_end`` beat only,
+which always lies inside this interval. Fields the DMA fills (``record_type``,
+``version``, ``magic``, ``length``, ``drop_count``) are sent as zero, as are
+``format``, ``masked_channels`` and ``reserved_15``.
 
 ======================================  ===========================================================
 Field                                   Value
