@@ -101,8 +101,9 @@ tests at a time and the mutants with four workers.
 In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
-The last run of ``.ci/run`` on a clean clone of this tree passed every step
-in 1,651 s (27 minutes 31 seconds), beside one layout run in detailed
+The last run of ``.ci/run``, on a clean clone of this tree before its last
+changes to documents, the layout configuration and the netlist reset check,
+none of which CI reads, passed every step in 1,651 s (27 minutes 31 seconds), beside one layout run in detailed
 routing for all of it and a full-size target run for its first 25 minutes:
 lint 22 s, elab 36 s, coverage 1,049 s (the top-level suite 1,046 s, 85 of
 85 runs, and ``ram_unit`` 608 s of it), mutants 543 s (35 of 36 caught and
