@@ -25,7 +25,7 @@ def scenario(p):
     # Record 574 at A = B + 125, the first spectrum of its window
     p.at_spectrum(680, 30, 'arm', 699, sk_t_hi=20003)
 
-    # The stop aborts record 699 during its dump, counted as before
+    # The stop aborts record 699 during its dump, which counts it
     p.at_spectrum(850, 40, 'stop')
     p.run(100 + 880 * p.frame_cycles)
     return p.build()

@@ -16,7 +16,7 @@ def scenario(p):
         126,  # record 3 one spectrum short of complete, nothing counted
         127,  # record 3 at B + 124, counted with no record published
         194,  # record 67 at B + 127, the last spectrum of its window
-        195,  # record 67 opens its dump and is aborted, counted as before
+        195,  # record 67 opens its dump and is aborted, which counts it
     ]
     start = 100
     for run, last in enumerate(last_spectra):
