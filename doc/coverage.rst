@@ -102,7 +102,7 @@ In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
 The last run of ``.ci/run``, on a clean clone of this tree before its last
-changes to documents, the layout configuration and the netlist reset check,
+changes to documents, case comments, the layout configuration and the netlist reset check,
 none of which CI reads, passed every step in 1,651 s (27 minutes 31 seconds), beside one layout run in detailed
 routing for all of it and a full-size target run for its first 25 minutes:
 lint 22 s, elab 36 s, coverage 1,049 s (the top-level suite 1,046 s, 85 of
