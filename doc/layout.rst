@@ -264,7 +264,7 @@ Results
 
 Each row is one run of ``syn/pnr.sh`` for the piece, as ``make pnr`` calls
 it, on the shared machine beside other jobs, with ``KFS_PNR_CORES`` at 6 for
-``kfs_ingress`` and at 2 to 4 for the others, and up to five pieces side by
+``kfs_ingress`` and at 2 to 8 for the others, and up to five pieces side by
 side. Cells are standard cells after detailed placement and in the final
 database, slack is in picoseconds, and wall time is the flow alone, without
 the check. Every row passed
@@ -615,6 +615,16 @@ the check. Every row passed
      - 0
      - 5,458
      - pass
+   * - ``kfs_dma_ring:10:RING=1,BEAT_W=128``
+     - 31,748, 32,890
+     - 0
+     - 358.3
+     - 777.4
+     - 61.6
+     - 8.6
+     - 0
+     - 1,743
+     - pass
 
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
@@ -702,35 +712,35 @@ The lane stage with ``STAGE`` 0 (64-word delay in flops at 10) passed on its
 first run, in 4,371 s including 14 minutes held before detailed routing
 while another run had the memory. It peaked at 15.2 GB.
 
+``kfs_dma_ring`` with ``RING`` 1 failed its first attempt on hold at the
+fast corner. Every net was routed with no DRC violation, setup held
+(+357.9 ps at WC, +770.5 ps at BC) and so did hold at WC (+51.1 ps), but
+hold at BC was -7.1 ps on three paths from FIFO write-data flops
+(``u_fifo.g_bank[0].u_ram.g_macros.group_wr_data_q``) into the ``wdata_in``
+pins of a ``fakeregfile_128x64``. The macro's clock pin sits at the end of a
+long routed branch, 23 ps after the flop's clock, and its library hold time
+is 50 ps, so the 10 ps margin of the hold repair left too little once the
+wires were routed. That run took 3,365 s with four threads, including the
+wait before detailed routing, and peaked at 11.3 GB. ``syn/config.mk`` now
+has the DMA ring pieces repair hold to 30 ps, which is a repair target and
+not a constraint. The second attempt passed (row above) with +8.6 ps at BC,
+again on a write-data path into the macro, in 1,743 s alone with eight
+threads, and peaked at 12.5 GB. An earlier run had been stopped in the first
+iteration of detailed routing to free memory and counts as no attempt.
+
 Not run
 -------
 
-These pieces of ``PNR_PIECES`` have no passing layout yet:
-
-- ``kfs_dma_ring`` with ``RING`` 1 failed its first attempt on hold at the
-  fast corner. Every net was routed with no DRC violation, setup held
-  (+357.9 ps at WC, +770.5 ps at BC) and so did hold at WC (+51.1 ps), but
-  hold at BC was -7.1 ps on three paths from FIFO write-data flops
-  (``u_fifo.g_bank[0].u_ram.g_macros.group_wr_data_q``) into the
-  ``wdata_in`` pins of a ``fakeregfile_128x64``. The macro's clock pin sits
-  at the end of a long routed branch, 23 ps after the flop's clock, and its
-  library hold time is 50 ps, so the 10 ps hold margin of the repair left
-  too little once the wires were routed. The run took 3,365 s with four
-  threads, including the hold before detailed routing, and peaked at
-  11.3 GB. ``syn/config.mk`` now has the DMA ring pieces repair hold to
-  30 ps, still a repair target and not a constraint. An earlier run had
-  been stopped in the first iteration of detailed routing to free memory,
-  and counts as no attempt.
-- ``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at 13 did not start.
-  Each has 42,000 to 45,000 cells and needs the machine alone, and the
-  machine time went to the pieces above.
+``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at 13 have no layout yet.
+Each has 42,000 to 45,000 cells and needs the machine alone, and no run of
+either has started. No attempt counts for them.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
 ``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
-ring 1 of the DMA 11.3 GB, a lane stage of 11,000 to 15,600 cells 3.6 to
-5.4 GB, the lane stage with ``STAGE`` 0 (31,600 cells, mostly flops)
-15.2 GB, and ``kfs_ingress`` (34,000 cells) peaked at 11.9 GB. On this
-machine of 24 GB two such runs do not fit side by side, so we held each run
-before detailed routing until the one ahead of it had finished. The 42,000
-to 45,000-cell pieces (``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at
-13) must run alone.
+ring 1 of the DMA 11.3 to 12.5 GB, a lane stage of 11,000 to 15,600 cells 3.6
+to 5.4 GB, the lane stage with ``STAGE`` 0 (31,600 cells, mostly flops) 15.2
+GB, and ``kfs_ingress`` (34,000 cells) peaked at 11.9 GB. On this machine of
+24 GB two such runs do not fit side by side, so we held each run before
+detailed routing until the one ahead of it had finished. The 42,000 to
+45,000-cell pieces (``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at 13)
+must run alone.
