@@ -109,7 +109,7 @@ module kfs_integrator_checker
   // A run that ends in between must send exactly one refused start beat, in
   // the cycle where the abort of an open record would leave.
   localparam logic [RECORD_LENGTH_W-1:0] RecordLength =
-      RECORD_LENGTH_W'(HEADER_BYTES + 9 * (1 << LOG2_POINTS));
+      RECORD_LENGTH_W'(HEADER_BYTES + RECORD_BEATS * DUMP_W / 8);
 
   int unsigned started_q;  // integrations begun by block 0 in this run
   int unsigned completed_q;  // integrations completed by block 15 in this run
