@@ -27,6 +27,12 @@ Port                              Direction  Meaning
 ``filterbank_dma_header``         out        record header, valid on ``record_end``
 ``filterbank_ctrl_config_count``  out        configuration count last loaded
 ``filterbank_busy``               out        a beat is in the pipeline or a record is open
+``filterbank_dedisp_value``       out        output values and run marks for the search
+                                             (``kfs_fb_value_t``)
+``dedisp_filterbank_overlay``     in         search request into the accumulator
+                                             (``kfs_overlay_req_t``)
+``filterbank_dedisp_overlay``     out        grant and read data of that request
+                                             (``kfs_overlay_rsp_t``)
 ================================  =========  =================================================
 
 Configuration
@@ -192,6 +198,86 @@ accumulator   N/16 x 200     kfs_ram_sp
 gain table    N/16 x 184     kfs_ram_sp
 ============  =============  ==========
 
-The accumulator is read on the word's cycle and written three cycles later.
-The first spectrum of a record does not read it and the last does not write
-it, so its contents after reset are never used.
+The datapath reads an accumulator word in one cycle and writes it back five
+cycles later. The first spectrum of a record does not read it and the last
+does not write it, so its contents after reset are never used.
+Output channel o uses word floor(o/8), so the datapath touches words 0 to
+V/8 - 1 only. The other words serve the transient search while the loaded C
+is 16 or more (see Accumulator overlay).
+
+Search tap
+----------
+
+Every record's output values go to the transient search on
+``filterbank_dedisp_value``. A value beat carries y[4g] to y[4g+3] of group g
+in ``value[0]`` to ``value[3]``, b bits zero-extended to 8, taken after the
+offset and clip and before packing, in the cycle in which the packer places
+them. Beats come in channel order for every record made with ``fb_enable``
+set, whether or not the DMA admits the record, two beats in consecutive
+cycles for each word that leaves the read-modify-write pipeline.
+
+==================  ==================================================================
+Field               Meaning
+==================  ==================================================================
+``valid``           the beat carries four values
+``group``           g, the beat holds output channels 4g to 4g+3
+``value``           y[4g+i] in element i
+``record_start``    the beat of the record's first group
+``record_end``      the beat of the record's last group
+``first_spectrum``  the record's first spectrum number, as in the header, valid with
+                    ``record_end``
+``record_abort``    the packer cuts an open record after a broken frame, one cycle
+                    before ``filterbank_dma_ctrl.abort``
+``close``           the input carried the frame_end beat of a record's last spectrum in
+                    the cycle before
+``restart``         the input carried a restart frame_start in the cycle before
+``run_end``         the run ended at the input in the cycle before
+``enable``,         the loaded ``fb_enable``, c, S - 1 and output code, in every cycle,
+``channel_log2``,   changing in the cycle of ``restart``
+``time_sum_m1``,
+``bits``
+==================  ==================================================================
+
+With c the cycle in which the frame_end beat of a record's last spectrum is at
+the input, ``close`` is in cycle c + 1 and the beat with ``record_end`` is in
+cycle c + 13. A restart frame_start at the input in cycle e gives ``restart``
+in cycle e + 1 for every restart, whatever ``fb_enable``. The run ends in a
+cycle E in which the input carries a restart frame_start while the input valid
+was high in the cycle before (a commit), or in which the input valid is low
+after a cycle with it high (the end of a run or a broken frame), and
+``run_end`` is in cycle E + 1.
+
+Accumulator overlay
+-------------------
+
+The search reaches the accumulator through a port of lowest priority,
+``dedisp_filterbank_overlay`` and ``filterbank_dedisp_overlay``. The unit
+grants the request of a cycle when all of these hold in that cycle:
+
+* the datapath neither reads nor writes the accumulator,
+* the loaded ``fb_enable`` is 1 and the loaded c is 4 or more (C >= 16),
+* the cycle is not a run end E.
+
+``grant`` is high in the request's own cycle. A granted write is performed in
+that cycle, and the word of a granted read is on ``rdata`` with
+``rdata_valid`` three cycles later (RAM_READ_LATENCY). A request that is not
+granted is not remembered. The unit does not check the address, and the search
+keeps to words N/256 to N/16 - 1. After reset the loaded ``fb_enable`` is 0, so
+nothing is granted until a run with the filterbank enabled has begun.
+
+The datapath keeps its cycles, so the records do not change with the search.
+The table port reads and writes the gain table only, which the search never
+reaches, so its answer bounds of r + 6 and r + 8 hold as before. With C of 16
+or more the datapath handles one word every 2C >= 32 cycles. It reads the
+word except in a record's first spectrum and writes it five cycles later
+except in the last, so any 32 consecutive cycles hold at most one read and
+one write of the datapath, and the remaining cycles are offered to the
+search.
+
+When a restart brings C below 16 the datapath takes the whole accumulator
+again. The restart of a commit is itself a run end, which the port refuses,
+and a restart after a stop comes after the stop's run end. The search makes
+no request after a run end, so its last write was performed before the
+restart. The datapath's first access of the new run comes five cycles or more
+after the restart, and it reads no word that it has not written in the same
+record, so no search data reaches a record.

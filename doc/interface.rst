@@ -88,6 +88,8 @@ PSLVERR is raised, and the access changes nothing, for:
 * a write to a read-only register,
 * a write to a shadow register while a commit is pending,
 * a write to a ring's base or size while that ring is enabled,
+* a write to SEARCH_CURVE_COUNT unless the chain is stopped and idle (see
+  Transient search),
 * a CONTROL write that is refused (see Run control),
 * a table access that the addressed unit refuses,
 * a table access that the addressed unit does not answer in time.
@@ -128,6 +130,10 @@ Address    Name                   Access  Contents
 0x012C     DIODE_ON               RW      shadow, [15:0] ``diode_on``
 0x0130     SOURCE_CONTROL         RW      shadow, test source enable and amplitudes
 0x0134     SOURCE_TONE_STEP       RW      shadow, [31:0] ``source_tone_step``
+0x0138     SEARCH_CONTROL         RW      shadow, transient search settings
+0x013C     SEARCH_K0              RW      shadow, [23:0] ``search_k0``
+0x0140     SEARCH_DK              RW      shadow, [15:0] ``search_dk``
+0x0144     SEARCH_THRESHOLD       RW      shadow, [15:0] ``search_threshold``
 0x0200     INGRESS_CONTROL        RW      live ingress settings
 0x0204     HISTOGRAM_CYCLES       RW      [31:0] ``histogram_cycles``
 0x0208     HISTOGRAM_CONTROL      WO      [0] start a histogram program
@@ -140,7 +146,7 @@ Address    Name                   Access  Contents
 0x0318     RING0_IRQ_COUNT        RW      [15:0] records per interrupt request
 0x031C     RING0_IRQ_TIMEOUT      RW      [31:0] cycles, 0 disables
 0x0340     RING1_*                        as ring 0, at 0x0340 to 0x035C
-0x0400     STAT_*                 RO      14 statistics counters, see Statistics
+0x0400     STAT_*                 RO      15 statistics counters, see Statistics
 0x0500     PPS_PERIOD             RW      [31:0] expected PPS period in cycles, 0 disables
 0x0504     PPS_TOLERANCE          RW      [15:0] tolerance in cycles
 0x0508     PPS_LATCH_SPECTRUM_LO  RO      latched spectrum, bits [31:0]
@@ -154,6 +160,15 @@ Address    Name                   Access  Contents
 0x060C     FB_GAIN_DATA           RW      gain and offset window data
 0x0610     HISTOGRAM_INDEX        RW      [19:0] histogram window index
 0x0614     HISTOGRAM_DATA         RW      histogram window data (the unit refuses writes)
+0x0618     SEARCH_CURVE_INDEX     RW      [19:0] delay curve window index
+0x061C     SEARCH_CURVE_DATA      RW      delay curve window data
+0x0700     SEARCH_STATUS          RO      transient search state and refusal reason
+0x0704     SEARCH_CURVE_COUNT     RW      [12:0] channels the delay curve was loaded for
+0x0708     CANDIDATE_LEVEL        RO      [6:0] entries in the candidate queue
+0x0710     CANDIDATE_DATA0        RO      head candidate, word 0
+0x0714     CANDIDATE_DATA1        RO      head candidate, word 1
+0x0718     CANDIDATE_DATA2        RO      head candidate, word 2
+0x071C     CANDIDATE_DATA3        RO      head candidate, word 3, the read pops it
 =========  =====================  ======  ==============================================
 
 Every address not in this table is unmapped. Within a ring block, offsets
@@ -236,13 +251,23 @@ SOURCE_CONTROL         [0]      ``source_enable``              0
 SOURCE_CONTROL         [15:8]   ``source_tone_amplitude``      0
 SOURCE_CONTROL         [23:16]  ``source_noise_amplitude``     0
 SOURCE_TONE_STEP       [31:0]   ``source_tone_step``           0
+SEARCH_CONTROL         [0]      ``search_enable``              0
+SEARCH_CONTROL         [7:4]    ``search_widths`` (W)          8
+SEARCH_CONTROL         [11:8]   ``search_shift`` (a)           8
+SEARCH_CONTROL         [20:16]  ``search_groups`` (N_DM/16)    4
+SEARCH_CONTROL         [31:24]  ``search_hold`` (H_c)          8
+SEARCH_K0              [23:0]   ``search_k0``                  0
+SEARCH_DK              [15:0]   ``search_dk``                  16
+SEARCH_THRESHOLD       [15:0]   ``search_threshold`` (T)       0x0800
 =====================  =======  =============================  ===========
 
 The defaults are the FFT note's schedule, s2_shift = 10 as the smallest safe
 shift for M = 64 in the SK note, open SK thresholds, L = 1024, the filterbank
 off at C = 1, S = 1 and 8 bits, the diode off and the test source off. The
 Stokes shift of 17 puts the mean channel power of 20 LSB rms white noise near
-1,000 LSB under the default FFT schedule.
+1,000 LSB under the default FFT schedule. The transient search is off, with
+W = 8, a = 8, N_DM = 64, H_c = 8, k_0 = 0, dk = 16 and T = 8.0, and the
+Transient search note gives the meaning and the clamping of each field.
 
 Live ingress settings
 ~~~~~~~~~~~~~~~~~~~~~
@@ -319,6 +344,8 @@ Bit   Name             Set by
 7     AXI_ERROR        ``dma_ctrl_axi_error_event``
 8     RECORD_DROPPED   ``dma_ctrl_dropped_event`` of either ring
 9     FFT_OVERFLOW     any bit of ``fft_ctrl_overflow``
+10    SEARCH_REFUSED   ``dedisp_ctrl_refused_event``, a restart refuses the transient search
+11    CANDIDATE        ``dedisp_ctrl_candidate_event``, a candidate enters the queue
 ====  ===============  ==============================================================
 
 FFT_OVERFLOW bit s is set in the cycle after a pulse on
@@ -352,6 +379,7 @@ Address  Name                      Counts
 0x042C   STAT_FFT_OVERFLOW         spectra in which any FFT stage overflowed
 0x0430   STAT_SATURATION           spectra in which the Stokes unit saturated a channel
 0x0434   STAT_FLAGGED              channel SK blocks flagged, 0 to 4 per cycle
+0x0438   STAT_CANDIDATES_DROPPED   search candidates dropped at a full queue
 =======  ========================  ====================================================================
 
 The events are these, with t the cycle of the start pulse and pin beat u a
@@ -395,6 +423,8 @@ beat of the run:
   release pass of the SK unit (SK note, Release pass), flagged by either
   polarization or by S2 saturation. Blanked blocks add nothing. A pass counts
   whether or not the record that takes it is published.
+* STAT_CANDIDATES_DROPPED adds 1 per ``dedisp_ctrl_dropped_event``, a push
+  that finds the candidate queue full with no pop in the same cycle.
 
 STAT_FFT_OVERFLOW counts spectra, not stage pulses. A spectrum counts once
 when any FFT stage, or the multiply after it, clipped a result computed from
@@ -409,6 +439,67 @@ spectra and frames cut by a reset. The header field ``overflow_spectra``
 counts the same bit over the spectra of a record. FFT_OVERFLOW and
 IRQ_STATUS.FFT_OVERFLOW follow the per-stage pulses of
 ``fft_ctrl_overflow``.
+
+Transient search
+~~~~~~~~~~~~~~~~
+
+The search settings are shadow registers (see Shadow registers). The
+registers below act at once, and the Transient search note defines the
+search, its admission and its queue.
+
+The chain is stopped and idle in a cycle in which STATUS bits 0 to 4 are all
+0, that is, no run is active, no start waits, the ingress sends nothing and
+CHAIN_BUSY is low. The search is then idle as well, because its run ends with
+the filterbank's. SEARCH_CURVE_COUNT and the SEARCH_CURVE table accept writes
+only when the chain is stopped and idle in the access cycle. Other writes are
+refused with PSLVERR and change nothing.
+
+SEARCH_STATUS:
+
+=======  ==========  ======================================================================
+Bits     Name        Meaning
+=======  ==========  ======================================================================
+0        SEARCHING   the current run was admitted, from the cycle after its verdict to the
+                     cycle of its run_end mark (Transient search note, Run end)
+1        REFUSED     REASON is not 0
+[6:4]    REASON      first failed check of the current run's admission, from the cycle
+                     after its verdict (Transient search note, Admission)
+=======  ==========  ======================================================================
+
+REASON reads 0 after an admission, from a restart mark until its verdict, in
+a run with ``search_enable`` = 0 and after reset. After a run ends, both
+fields hold until the next restart mark. The codes are those of
+``kfs_search_reason_e``: 1 FILTERBANK, 2 CHANNELS, 3 CURVE, 4 DIODE, 5 DELAY,
+6 FIT and 7 RATE.
+
+SEARCH_CURVE_COUNT [12:0] holds the number of output channels that the curve
+was loaded for, 0 after reset. The search is refused at a restart unless it
+equals V.
+
+CANDIDATE_LEVEL [6:0] reads the entries in the candidate queue, 0 to 64.
+CANDIDATE_DATA0 to CANDIDATE_DATA3 read the head entry, and all four read 0
+when the queue is empty.
+
+=================  =======  ========================================================
+Register           Bits     Field
+=================  =======  ========================================================
+CANDIDATE_DATA0    [31:0]   spectrum number of the boxcar's first sample, bits [31:0]
+CANDIDATE_DATA1    [15:0]   spectrum number, bits [47:32]
+CANDIDATE_DATA1    [23:16]  trial d
+CANDIDATE_DATA1    [31:24]  time samples merged, saturating at 255
+CANDIDATE_DATA2    [31:0]   score s, units of 2^-8
+CANDIDATE_DATA3    [27:0]   spread sigma, units of 2^-8
+CANDIDATE_DATA3    [30:28]  width index k, the boxcar is 2^k samples
+=================  =======  ========================================================
+
+A read of CANDIDATE_DATA3 with access cycle a pops the head when the queue is
+not empty. It returns word 3 of the popped entry, and CANDIDATE_LEVEL and the
+data registers show the next entry from cycle a+1. Reading the other words
+pops nothing, so the host reads words 0 to 2 and then word 3. A push in cycle
+p is counted in CANDIDATE_LEVEL from cycle p+1 and sets IRQ_STATUS.CANDIDATE.
+A push into a full queue without a pop in the same cycle is dropped and
+counted in STAT_CANDIDATES_DROPPED. A reset empties the queue, and stops and
+restarts keep it.
 
 Run control
 -----------
@@ -454,6 +545,12 @@ the DMA drops whole. With L = M a complete ring 0 record whose dump has not
 begun is counted as dropped (see Commit). A STOP also cancels a waiting START or START_PPS and an
 untaken commit (see Commit). A STOP while stopped still pulses the output,
 which the ingress ignores.
+
+The transient search ends its run in the cycle after the frame_end beat of
+the run's last spectrum at the filterbank input and pushes its held candidate
+two cycles later, while the filterbank is still busy (Transient search note,
+Run end). The search adds nothing to ``chain_busy``, so D and B below hold
+with the search running.
 
 The drain is fixed by the last pin beat p of the run, that is the last beat
 of the spectrum that holds pin beat a+1. With M = N/8 and m = LOG2_POINTS - 3,
@@ -550,6 +647,14 @@ filterbank is the last point that uses parameters), or the chain is idle
 because the run ended before spectrum A reached the filterbank. The commit
 completes in the cycle this holds. IRQ_STATUS.COMMIT_DONE, COMMIT_PENDING and
 COMMIT_TAKEN show it from the next cycle.
+
+The transient search loads its fields one cycle after the filterbank, while
+the commit is still pending, so it works under the same set. A commit
+restarts the search at spectrum A even when it changes no search field. The
+search's run ends in the cycle in which the frame_start of spectrum A is at
+the filterbank input, the held candidate is pushed two cycles later, and
+buffers, baselines and warm-up begin again with spectrum A (Transient search
+note, Run end).
 
 On ring 0 the commit aborts the record whose dump is open when spectrum A
 reaches the integrator, and the DMA counts it in STAT_DROPPED0 and in the
@@ -751,6 +856,9 @@ FB_GAIN          FB_GAIN       output channel; gain and offset layout and the
                                write rule in the Filterbank note
 HISTOGRAM        HISTOGRAM     pol*256 + bin, 32-bit count, read only, see
                                the Sample ingress note
+SEARCH_CURVE     SEARCH_CURVE  output channel o, 0 to N/32-1, 16-bit delay u(o)
+                               in [15:0]; written only while the chain is stopped
+                               and idle, see the Transient search note
 ===============  ============  ====================================================
 
 Record formats
@@ -823,12 +931,12 @@ after ``rst_n`` rises. With ``rst_n`` high from cycle R:
   reset is released.
 
 After reset the block is stopped, both rings are disabled, no commit is
-pending, the PPS checker is unlocked, and every register holds the value
-given above. A reset in mid-traffic ends the run at once. Frames in flight
-and records not yet published are abandoned (the host sees no partial record
-because head only moves past published records), table requests are dropped,
-and an APB access in progress is lost and must be repeated. RAM contents are
-never relied on after reset.
+pending, the PPS checker is unlocked, the candidate queue is empty, and every
+register holds the value given above. A reset in mid-traffic ends the run at
+once. Frames in flight and records not yet published are abandoned (the host
+sees no partial record because head only moves past published records), table
+requests are dropped, and an APB access in progress is lost and must be
+repeated. RAM contents are never relied on after reset.
 
 Requests that meet
 ------------------
@@ -838,7 +946,27 @@ Case                                       Outcome
 =========================================  =========================================================
 Table access while the chain runs          decided by the unit (PFB refuses while running, the
                                            filterbank while enabled, the histogram while a program
-                                           runs); a refusal gives PSLVERR and no change
+                                           runs, the search curve writes unless the chain is
+                                           stopped and idle); a refusal gives PSLVERR and no change
+SEARCH_CURVE write while the chain is not  refused with PSLVERR, curve and index unchanged
+stopped and idle
+SEARCH_CURVE_COUNT write while the chain   refused with PSLVERR, count unchanged
+is not stopped and idle
+SEARCH_CURVE read while the search walks   answered within the curve's bound, because the search
+or scans the curve                         reads the curve RAM on alternate cycles at most
+FB_GAIN, PFB_COEF or HISTOGRAM access      as without the search, because the search uses only the
+while the search runs                      accumulator and its own arrays
+Candidate push and a pop (CANDIDATE_DATA3  the pop comes first and the push is accepted: a full
+read) in one cycle                         queue stays at 64 and drops nothing, an empty queue
+                                           returns 0 to the read and holds the new entry
+Read of CANDIDATE_DATA0 to 3 with the      returns 0, pops nothing, no error
+queue empty
+Candidate push into a full queue with no   entry dropped, STAT_CANDIDATES_DROPPED adds 1, no
+pop in that cycle                          IRQ_STATUS.CANDIDATE, the queue unchanged
+STOP, commit or broken frame during a      the walk and its time sample are abandoned, the held
+search walk                                candidate is pushed two cycles after the run end
+Commit that changes no search field        the search restarts at A and warms up again
+Reset with candidates queued               the queue is emptied, nothing is counted
 Shadow write while a commit is pending     refused with PSLVERR, shadow unchanged
 Shadow write during a run, none pending    accepted, reaches ``cfg`` at the next ARM or start
 ARM in the cycle the ingress decides A     late (the ingress decides A in a cycle where

@@ -53,7 +53,9 @@
 #define KFS_IRQ_AXI_ERROR           (1u << 7)
 #define KFS_IRQ_RECORD_DROPPED      (1u << 8)
 #define KFS_IRQ_FFT_OVERFLOW        (1u << 9)
-#define KFS_IRQ_ALL                 0x000003FFu
+#define KFS_IRQ_SEARCH_REFUSED      (1u << 10)
+#define KFS_IRQ_CANDIDATE           (1u << 11)
+#define KFS_IRQ_ALL                 0x00000FFFu
 
 #define KFS_FFT_OVERFLOW_MASK       0x0001FFFFu
 
@@ -72,6 +74,10 @@
 #define KFS_DIODE_ON                0x012Cu
 #define KFS_SOURCE_CONTROL          0x0130u
 #define KFS_SOURCE_TONE_STEP        0x0134u
+#define KFS_SEARCH_CONTROL          0x0138u
+#define KFS_SEARCH_K0               0x013Cu
+#define KFS_SEARCH_DK               0x0140u
+#define KFS_SEARCH_THRESHOLD        0x0144u
 
 #define KFS_FFT_SHIFT_MASK          0x0001FFFFu
 #define KFS_FFT_SHIFT_DEFAULT       0x00015554u
@@ -113,6 +119,23 @@
 #define KFS_SOURCE_CONTROL_TONE_MASK       0x0000FF00u
 #define KFS_SOURCE_CONTROL_NOISE_SHIFT     16
 #define KFS_SOURCE_CONTROL_NOISE_MASK      0x00FF0000u
+
+#define KFS_SEARCH_CONTROL_ENABLE          (1u << 0)
+#define KFS_SEARCH_CONTROL_WIDTHS_SHIFT    4
+#define KFS_SEARCH_CONTROL_WIDTHS_MASK     0x000000F0u
+#define KFS_SEARCH_CONTROL_SHIFT_SHIFT     8
+#define KFS_SEARCH_CONTROL_SHIFT_MASK      0x00000F00u
+#define KFS_SEARCH_CONTROL_GROUPS_SHIFT    16
+#define KFS_SEARCH_CONTROL_GROUPS_MASK     0x001F0000u
+#define KFS_SEARCH_CONTROL_HOLD_SHIFT      24
+#define KFS_SEARCH_CONTROL_HOLD_MASK       0xFF000000u
+#define KFS_SEARCH_CONTROL_DEFAULT         0x08040880u
+#define KFS_SEARCH_K0_MASK                 0x00FFFFFFu
+#define KFS_SEARCH_DK_MASK                 0x0000FFFFu
+#define KFS_SEARCH_DK_DEFAULT              16u
+#define KFS_SEARCH_THRESHOLD_MASK          0x0000FFFFu
+#define KFS_SEARCH_THRESHOLD_DEFAULT       0x0800u
+#define KFS_SEARCH_THRESHOLD_FRACTION_BITS 8
 
 /* Live ingress settings */
 #define KFS_INGRESS_CONTROL                0x0200u
@@ -158,7 +181,8 @@
 #define KFS_STAT_FFT_OVERFLOW              0x042Cu
 #define KFS_STAT_SATURATION                0x0430u
 #define KFS_STAT_FLAGGED                   0x0434u
-#define KFS_STAT_COUNT                     14u
+#define KFS_STAT_CANDIDATES_DROPPED        0x0438u
+#define KFS_STAT_COUNT                     15u
 
 /* PPS checker, time base and latch */
 #define KFS_PPS_PERIOD                     0x0500u
@@ -180,8 +204,46 @@
 #define KFS_FB_GAIN_DATA                   0x060Cu
 #define KFS_HISTOGRAM_INDEX                0x0610u
 #define KFS_HISTOGRAM_DATA                 0x0614u
+#define KFS_SEARCH_CURVE_INDEX             0x0618u
+#define KFS_SEARCH_CURVE_DATA              0x061Cu
 
 #define KFS_TABLE_INDEX_MASK               0x000FFFFFu
+#define KFS_SEARCH_CURVE_DATA_MASK         0x0000FFFFu
+
+/* Transient search status, curve channel count and candidate queue */
+#define KFS_SEARCH_STATUS                  0x0700u
+#define KFS_SEARCH_CURVE_COUNT             0x0704u
+#define KFS_CANDIDATE_LEVEL                0x0708u
+#define KFS_CANDIDATE_DATA0                0x0710u
+#define KFS_CANDIDATE_DATA1                0x0714u
+#define KFS_CANDIDATE_DATA2                0x0718u
+#define KFS_CANDIDATE_DATA3                0x071Cu
+
+#define KFS_SEARCH_STATUS_SEARCHING        (1u << 0)
+#define KFS_SEARCH_STATUS_REFUSED          (1u << 1)
+#define KFS_SEARCH_STATUS_REASON_SHIFT     4
+#define KFS_SEARCH_STATUS_REASON_MASK      0x00000070u
+#define KFS_SEARCH_REASON_FILTERBANK       1u
+#define KFS_SEARCH_REASON_CHANNELS         2u
+#define KFS_SEARCH_REASON_CURVE            3u
+#define KFS_SEARCH_REASON_DIODE            4u
+#define KFS_SEARCH_REASON_DELAY            5u
+#define KFS_SEARCH_REASON_FIT              6u
+#define KFS_SEARCH_REASON_RATE             7u
+#define KFS_SEARCH_CURVE_COUNT_MASK        0x00001FFFu
+#define KFS_CANDIDATE_LEVEL_MASK           0x0000007Fu
+#define KFS_CANDIDATE_DEPTH                64u
+
+/* Candidate entry, CANDIDATE_DATA3 is read last because its read pops */
+#define KFS_CANDIDATE_SPECTRUM_HI_MASK     0x0000FFFFu
+#define KFS_CANDIDATE_TRIAL_SHIFT          16
+#define KFS_CANDIDATE_TRIAL_MASK           0x00FF0000u
+#define KFS_CANDIDATE_MERGED_SHIFT         24
+#define KFS_CANDIDATE_MERGED_MASK          0xFF000000u
+#define KFS_CANDIDATE_SIGMA_MASK           0x0FFFFFFFu
+#define KFS_CANDIDATE_WIDTH_SHIFT          28
+#define KFS_CANDIDATE_WIDTH_MASK           0x70000000u
+#define KFS_CANDIDATE_FRACTION_BITS        8
 
 /* Record header, word offsets from the start of a record */
 #define KFS_HEADER_BYTES                   128u

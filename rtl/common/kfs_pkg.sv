@@ -309,6 +309,14 @@ package kfs_pkg;
     logic [31:0]               source_tone_step;        // phase step per sample, 2^32 per turn
     logic [7:0]                source_tone_amplitude;
     logic [7:0]                source_noise_amplitude;
+    logic                      search_enable;
+    logic [3:0]                search_widths;           // W, boxcars of 1 to 2^(W-1) samples
+    logic [3:0]                search_shift;            // a, baseline and spread averages
+    logic [4:0]                search_groups;           // N_DM / 16
+    logic [7:0]                search_hold;             // H_c, time samples
+    logic [23:0]               search_k0;               // scale of trial 0
+    logic [15:0]               search_dk;               // scale step between trials
+    logic [15:0]               search_threshold;        // T, 8 fraction bits
   } kfs_cfg_t;
 
   // Settings that act at once, outside the commit
@@ -331,9 +339,10 @@ package kfs_pkg;
   // TABLE ACCESS FROM APB
   localparam int unsigned TABLE_INDEX_W = 20;
   typedef enum logic [1:0] {
-    TABLE_PFB_COEF  = 2'd0,
-    TABLE_FB_GAIN   = 2'd1,
-    TABLE_HISTOGRAM = 2'd2
+    TABLE_PFB_COEF     = 2'd0,
+    TABLE_FB_GAIN      = 2'd1,
+    TABLE_HISTOGRAM    = 2'd2,
+    TABLE_SEARCH_CURVE = 2'd3
   } kfs_table_id_e;
 
   // One request per access, held until done. done is a one-cycle pulse that
@@ -356,5 +365,73 @@ package kfs_pkg;
     logic [TABLE_TAG_W-1:0] tag;
     logic [APB_DATA_W-1:0]  rdata;
   } kfs_table_rsp_t;
+
+  // TRANSIENT SEARCH
+  localparam int unsigned SEARCH_VALUE_W = 8;  // filterbank value, b bits zero-extended
+  localparam int unsigned SEARCH_GROUP_W = LOG2_POINTS_MAX - 3;  // four output channels a group
+  localparam int unsigned SEARCH_TRIAL_W = 8;
+  localparam int unsigned SEARCH_WIDTH_W = 3;
+  localparam int unsigned SEARCH_SCORE_W = 32;
+  localparam int unsigned SEARCH_SIGMA_W = 28;
+  localparam int unsigned SEARCH_MERGED_W = 8;
+  localparam int unsigned OVERLAY_ADDR_W = LOG2_POINTS_MAX - 4;  // accumulator word
+  localparam int unsigned OVERLAY_DATA_W = 200;
+
+  // Filterbank to search. A value beat carries four output channels. The
+  // marks close, restart and run_end report an event at the filterbank input
+  // in the cycle before, and the loaded settings change with restart.
+  typedef struct packed {
+    logic                                              valid;
+    logic                                              record_start;
+    logic                                              record_end;
+    logic                                              record_abort;
+    logic                                              close;           // a record's last frame_end
+    logic                                              restart;
+    logic                                              run_end;
+    logic                                              enable;          // loaded fb_enable
+    logic [2:0]                                        channel_log2;    // loaded c
+    logic [7:0]                                        time_sum_m1;     // loaded S - 1
+    logic [1:0]                                        bits;            // loaded output code
+    logic [SEARCH_GROUP_W-1:0]                         group;
+    logic [SPECTRUM_W-1:0]                             first_spectrum;  // valid with record_end
+    logic [CHANNELS_PER_CYCLE-1:0][SEARCH_VALUE_W-1:0] value;
+  } kfs_fb_value_t;
+
+  // Search requests into the filterbank accumulator, served in free cycles
+  typedef struct packed {
+    logic                      valid;
+    logic                      write;
+    logic [OVERLAY_ADDR_W-1:0] address;
+    logic [OVERLAY_DATA_W-1:0] wdata;
+  } kfs_overlay_req_t;
+
+  typedef struct packed {
+    logic                      grant;        // the request of this cycle is served
+    logic                      rdata_valid;  // data of a read granted RAM_READ_LATENCY cycles ago
+    logic [OVERLAY_DATA_W-1:0] rdata;
+  } kfs_overlay_rsp_t;
+
+  // Candidate queue entry, word 0 in bits [31:0]
+  typedef struct packed {
+    logic                       reserved;
+    logic [SEARCH_WIDTH_W-1:0]  width;     // boxcar of 2^width samples
+    logic [SEARCH_SIGMA_W-1:0]  sigma;
+    logic [SEARCH_SCORE_W-1:0]  score;
+    logic [SEARCH_MERGED_W-1:0] merged;    // time samples merged, saturating
+    logic [SEARCH_TRIAL_W-1:0]  trial;
+    logic [SPECTRUM_W-1:0]      spectrum;  // boxcar's first sample
+  } kfs_search_entry_t;
+
+  // First failed admission check of a restart
+  typedef enum logic [2:0] {
+    SEARCH_ADMITTED           = 3'd0,
+    SEARCH_REFUSED_FILTERBANK = 3'd1,
+    SEARCH_REFUSED_CHANNELS   = 3'd2,
+    SEARCH_REFUSED_CURVE      = 3'd3,
+    SEARCH_REFUSED_DIODE      = 3'd4,
+    SEARCH_REFUSED_DELAY      = 3'd5,
+    SEARCH_REFUSED_FIT        = 3'd6,
+    SEARCH_REFUSED_RATE       = 3'd7
+  } kfs_search_reason_e;
 
 endpackage
