@@ -31,8 +31,44 @@ def _component(kind, spec, cycles, rng):
         active = ((cycle - spec['start_cycle']) % spec['period_cycles']) < spec['on_cycles']
         active &= (np.arange(samples) >= first) & (np.arange(samples) < last)
         out = np.where(active, spec['amplitude'] * np.cos(2 * np.pi * spec['frequency'] * n), 0.0)
+    elif kind == 'dispersed':
+        out = _dispersed(spec, samples, rng)
     else:
         raise ValueError('unknown ADC component %s' % kind)
+    return out
+
+
+def _dispersed(spec, samples, rng):
+    """Each block of N samples is Gaussian noise shaped in the frequency domain, with
+    power only in the output channels whose dispersed arrival covers the spectrum
+    that the block feeds, and brought back by an inverse real FFT. A block is
+    centred on its spectrum's four-frame PFB window, which starts 1.5 frames
+    before the sample 0 of a spectrum, so about four fifths of its energy lands in
+    that spectrum and most of the rest in its two neighbours."""
+    points = spec['points']
+    time_sum = spec['time_sum']
+    arrival = spec['time'] + np.asarray(spec['delays'], dtype=np.int64)
+    outputs = len(arrival)
+    width = points // 2 // outputs
+    origin = spec['start_cycle'] * LANES - 3 * points // 2
+    # E|X_k|^2 = N.rms^2 gives white noise of that rms when every bin is on
+    scale = spec['rms'] * np.sqrt(points / 2)
+    out = np.zeros(samples)
+    for block in range(arrival.min() * time_sum, (arrival.max() + spec['width']) * time_sum):
+        first = origin + block * points
+        if first + points <= 0 or first >= samples:
+            continue
+        record = block // time_sum
+        active = (record >= arrival) & (record < arrival + spec['width'])
+        if not active.any():
+            continue
+        spectrum = np.zeros(points // 2 + 1, dtype=np.complex128)
+        bins = np.repeat(active, width)
+        spectrum[:points // 2][bins] = scale * (rng.standard_normal(int(bins.sum()))
+                                                 + 1j * rng.standard_normal(int(bins.sum())))
+        wave = np.fft.irfft(spectrum, points)
+        lo, hi = max(first, 0), min(first + points, samples)
+        out[lo:hi] = wave[lo - first:hi - first]
     return out
 
 

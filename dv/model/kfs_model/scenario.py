@@ -84,6 +84,19 @@ class Scenario:
                                     start_cycle=start_cycle, on_cycles=on_cycles,
                                     period_cycles=period_cycles, pols=pols, **extra))
 
+    def dispersed_pulse(self, start_cycle, delays, time, width, rms, time_sum=1, pols='xy',
+                        **extra):
+        """Broadband burst that fills filterbank output channel o in time samples
+        time + delays[o] to time + delays[o] + width - 1, with V = len(delays) output
+        channels. Time sample 0 holds the time_sum spectra from the one whose sample 0
+        is at start_cycle, and rms is that of white noise of the same power density.
+        It is sized for the frame set by size(), so size() must come first."""
+        self.components.append(dict(kind='dispersed', points=self.points,
+                                    start_cycle=start_cycle,
+                                    delays=[int(value) for value in delays], time=time,
+                                    width=width, rms=rms, time_sum=time_sum, pols=pols,
+                                    **extra))
+
     def ramp(self, start_cycle, length_cycles, pols='xy'):
         """Alignment ramp of the ADC capture block: sample n of a lane is n mod 256."""
         self.components.append(dict(kind='ramp', start_cycle=start_cycle,
