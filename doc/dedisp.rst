@@ -131,10 +131,19 @@ filterbank input. Then
   record's first spectrum number,
 * records of a run are consecutive, so F_t = F_0 + t.S.
 
-The walk of record t begins in cycle c_t + 14 and must end before cycle
-c_{t+1} + 1, the close mark of the following record, where its result is
-merged (see Candidates). A record whose following record does not close in
-the run is not merged, so the run's last record completes no output time.
+Record 0 is the record of the first value beat with ``record_start`` after
+the run's restart mark, and F_0 is taken from the first ``record_end`` beat
+after that. Value beats before it are ignored. After a commit that ends the
+old run in cycle E, the old run's last record closes in E - 1 and still sends
+beats up to cycle E + 12, after the new run's restart mark in E + 1. Each
+later record gives the unit its F_t on its own ``record_end`` beat.
+
+The walk of record t begins in cycle c_t + 14. It ends when the boxcar step of
+its last group has written its state words and the time sample's candidate P
+has been selected, and it must end before cycle c_{t+1} + 1, the close mark of
+the following record, where P is merged (see Candidates). A record whose
+following record does not close in the run is not merged, so the run's last
+record completes no output time.
 
 Delays
 ------
@@ -195,6 +204,14 @@ the run. Output time t completes in the walk of t_in = t + D_d, so a trial
 completes its first sample in the walk of t_in = D_d - m_d, and no earlier
 output time is ever completed or scored.
 
+The run control counts t_in in 16 bits and holds it at 65,535 once it gets
+there, which takes 65,536 records (about 2.8 s at full size with S = 1). The
+count is used only by the skip and completion tests, which compare it with
+delta(o,d) - m_d and D_d - m_d. Both are at most 4,095, so from t_in = 4,095
+on no add is skipped and every trial completes a sample, exactly as with an
+unbounded count. A copy that saturates at any value of 4,095 or more gives the
+same results. The ring pointer and the spectrum numbers do not use t_in.
+
 Buffer
 ------
 
@@ -223,10 +240,13 @@ read again. In particular it cannot meet the boxcar read of
 t_in - D_d - 2^(W-1) in the same walk, which is why B_d carries one bin more
 than D_d - m_d + 2^(W-1).
 
-E_W is at least 8 so that the ring holds 7 bins beyond the walk's span of
-D_d - m_d + 1 bins. A walk that wraps round the ring then ends in a lower word
-than the one it began in, and no walk visits a word twice in one time sample.
-This matters only for W of 3 or less.
+E_W is at least 8 so that the ring holds at least 7 bins outside the walk's
+span of D_d - m_d + 1 bins. A walk runs down from bin p_d, and one that wraps
+continues from the top of the ring, so it ends in a higher word than the one
+it began in. The 7 spare bins keep its last bin out of its first word, so no
+walk visits a word twice in one time sample. With 6 spare bins a walk that
+begins at the bottom bin of a word would end in the same word. This matters
+only for W of 3 or less.
 
 Bins are packed 8 to a 200-bit word. Bin j of trial d sits in word
 base_d + floor(j/8), bits 25(j mod 8) to 25(j mod 8) + 24. B_d is a multiple
@@ -405,11 +425,15 @@ Then the state is updated, with X = 2^8.x. For n = 0, mu becomes X and sigma
 
    \rho(v, 0) = v, \qquad \rho(v, h) = \left\lfloor \frac{v + 2^{h-1}}{2^h} \right\rfloor \ (h > 0)
 
-and n rises by one, saturating at 65,535. Both averages start as running means
-and become exponential averages with shift a once n reaches 2^a, so the
-warm-up ends with settled values. Without that start an average loaded from
-0 still reads about 63% of its final value after 2^a samples. Each update
-lies between the old value and the new term, so mu and sigma stay below 2^28.
+and n rises by one, saturating at 65,535. While the shift is below a it grows
+by one each time n + 1 (for mu) or n (for sigma) reaches a power of two. mu
+therefore takes shift a from n = 2^a - 1 and sigma from n = 2^a, and both are
+exponential averages with shift a from then on. The early values approximate
+the mean of the samples so far with uneven weights, and they are not exact
+running means. The warm-up still ends with settled values, whereas an average
+loaded from 0 would read about 63% of its final value after 2^a samples. Each
+update lies between the old value and the new term, so mu and sigma stay below
+2^28.
 sigma is the mean absolute deviation, about 0.8 of the standard deviation for
 Gaussian noise, which the host allows for in T.
 
@@ -505,6 +529,12 @@ latency, so the host can pop on consecutive APB accesses.
   CANDIDATE_DATA3 then pops nothing. A push in that cycle is accepted and is
   not seen by the read.
 
+The host reads CANDIDATE_LEVEL first and reads an entry, CANDIDATE_DATA0 to
+CANDIDATE_DATA3 in that order, only while the level it read is 1 or more
+(Interface note, Transient search). Only a pop removes the head, so the head
+cannot change before the host's own CANDIDATE_DATA3 read and the four words
+come from one entry. The head is not latched at the CANDIDATE_DATA0 read.
+
 Reset empties the queue. Stops and restarts keep it for the host.
 
 Admission
@@ -528,10 +558,27 @@ Code  Name            The search is refused unless
 
 The reason reported is the first failing check in this order. A refused run
 raises ``dedisp_ctrl_refused_event`` once, sets SEARCH_STATUS.REFUSED with
-its reason, searches nothing and makes no request on the overlay port except
-the value-store writes described below. The filterbank runs on alone until
-the next restart. An admitted run sets SEARCH_STATUS.SEARCHING and is not
-partly searched, and no time sample of it is skipped.
+its reason, searches nothing and makes no overlay request after its verdict.
+The filterbank runs on alone until the next restart. An admitted run sets
+SEARCH_STATUS.SEARCHING and is not partly searched, and no time sample of it
+is skipped.
+
+Status. SEARCH_STATUS is cleared at every restart mark and set only by a
+verdict:
+
+* a restart mark in cycle r clears SEARCHING, REFUSED and REASON from cycle
+  r + 1,
+* a verdict in cycle v sets SEARCHING, or REFUSED with REASON, from cycle
+  v + 1,
+* the run_end mark in cycle E + 1 clears SEARCHING from cycle E + 2, while
+  REFUSED and REASON hold until the next restart mark.
+
+A run that ends before its verdict abandons the admission at its run_end mark,
+and a verdict is never reached in that cycle or later. Such a run raises no
+event, and SEARCH_STATUS reads 0 from the cycle after its restart mark to the
+next run's verdict. At a commit both marks fall in E + 1, so all three fields
+read 0 from E + 2 until the new run's verdict. A run with
+``search_enable`` = 0 has no verdict and reads 0 throughout.
 
 The diode check uses the committed diode fields, because the steps of a
 switching diode read as pulses in all trials. A diode that stays on or off
@@ -549,9 +596,12 @@ the fit bounds N_DM by 5N/256 because a trial takes at least three words, so
 the state is ready in time at all LOG2_POINTS from 10 to 17.
 
 The first values of a run can arrive before the verdict, about 2C + 13 cycles
-after E_r at S = 1. The unit therefore stages and writes the value store from
-the restart mark whenever check 1 passes, and stops at a refusal. These
-writes stay in the value-store words, which no unit reads in a refused run.
+after E_r at S = 1. The unit therefore stages and writes the value store
+before the verdict, from the run's first ``record_start`` beat (see Runs and
+time samples), when ``search_enable`` is 1 and check 1 passes. It stops these
+writes at a refusal, and with ``search_enable`` = 0 or a failed check 1 it
+writes nothing. The writes stay in the value-store words, which no unit reads
+in a refused run.
 
 Rate. For each time sample the search asks the overlay port for
 
@@ -616,14 +666,30 @@ filterbank input, or at a reset:
 
 Without a reset E is the cycle after the frame_end beat of the run's
 last spectrum, or the first cycle of a broken frame without valid. The
-filterbank grants no search request in cycle E, and the unit sees the run_end
-mark in cycle E + 1 and requests nothing from then on. In cycle E + 1 it
-abandons the walk in progress and its time sample, the admission in progress,
-the queued port requests and the reads in flight. In cycle E + 2 it pushes
-the held candidate, if there is one, and it stays idle until the next restart
-mark. A commit restarts the search even when it changes no search field:
-buffers, baselines and warm-up begin again at the restart spectrum, so no
-output time mixes parameter sets or spans a restart.
+filterbank grants no search request in cycle E. The unit sees the run_end
+mark in cycle E + 1, and from then on:
+
+* in cycle E + 1 it abandons the walk in progress and its time sample, the
+  admission in progress, the queued port requests and the reads in flight,
+* in cycle E + 2 it pushes the held candidate H, if there is one,
+* it makes no overlay request in E + 1 or E + 2, and after a STOP or a broken
+  frame none until the next restart mark.
+
+When the run ends right after the last spectrum of a record, as every STOP
+or commit does at S = 1, the close mark of that record falls in E itself. Its
+merge is the last of the run and counts in full (Candidates, steps 1 to 4),
+and a push that step 4 calls for goes out in E + 1. The push in E + 2 then
+finds H only if step 4 kept it, so the two pushes never meet in one cycle.
+
+At a commit the run_end and restart marks both fall in E + 1. The old run's H
+is kept through the restart mark and pushed in E + 2, while the new run loads
+its settings in E + 1 and starts its admission. The admission reads only the
+curve RAM, and the new run's first ``record_start`` beat comes later, so
+neither run requests the overlay port in E + 1 or E + 2. The scan's first
+curve read keeps the alternate-cycle rule of the curve RAM with the last read
+of the abandoned walk. A commit restarts the search even when it changes no
+search field: buffers, baselines and warm-up begin again at the restart
+spectrum, so no output time mixes parameter sets or spans a restart.
 
 A granted write is performed in its grant cycle, so the last write of the
 search is complete by the end of cycle E - 1. The filterbank's first access
@@ -651,8 +717,11 @@ with ``rdata_valid``. An ungranted request is not remembered and may be changed.
 The unit keeps these rules:
 
 * Requests address only the search region, words N/256 to N/16 - 1.
-* The unit requests only between the restart mark and cycle E. Before an
-  admitting verdict it makes value-store writes only.
+* A run requests only from the second cycle after its restart mark to its
+  cycle E, so no request falls in the cycle of a restart or run_end mark or
+  in the cycle after it. Before an admitting verdict the run makes
+  value-store writes only, and only when ``search_enable`` is 1 and check 1
+  passes. After a refusal it makes none.
 * A read does not overtake a write to the same word. The walk writes each word
   once per time sample, the boxcar of a trial reads its ring only after the
   last write of the trial's walk has been granted, and the walk reads a value
@@ -665,8 +734,10 @@ The unit keeps these rules:
   64 of the time sample. The boxcar step of a group may overlap the walk of
   the next group.
 
-The last rule is what the rate check counts, and the checker asserts its
-consequence, the walk deadline.
+The rate check counts on the last rule. The checker asserts the rule itself,
+as a count of the cycles of each walk that carry none of a channel step, a
+grant to the search and a filterbank access, and it asserts the walk deadline
+that follows from it.
 
 Delay curve table
 -----------------
@@ -729,21 +800,36 @@ search region                          words 16 to     words 32 to     words 512
                                        255 (240)       511 (480)       8,191 (7,680)
 rate budget 15(S.N/8 - 14), S = 1      7,470           15,150          245,550
 rate budget at S = 2                   15,150          30,510          491,310
+rate budget at S = 3                   22,830          45,870          737,070
 =====================================  ==============  ==============  ================
 
-At the test sizes the fit binds first. At LOG2_POINTS 12 no search with
-W = 8 fits, because 16 rings of at least 17 words already exceed the region.
-The heaviest configurations used by the tests, with S = 2, N_DM = 16, a curve
-from 0 to 65,535, k_0 = 0 and m_d = 0, are:
+The heaviest admitted loads at the test sizes are below, for V = N/32, a curve
+from 0 to 65,535 and k_0 = 0, so m_d = 0. They come from a sweep of N_DM, W
+and dk through the DELAY, FIT and RATE checks. Where loads tie, the table
+takes the largest W with dk above 0.
 
-==================  ===============================  ===============================
-Quantity            LOG2_POINTS 12                   LOG2_POINTS 13
-==================  ===============================  ===============================
-V, W, dk            128, 7, 3 (delays 0 to 45)       256, 8, 10 (delays 0 to 150)
-words used          226 of 240                       470 of 480
-X                   568                              934
-16(X + 2)           9,120 of 15,150                  14,976 of 30,510
-==================  ===============================  ===============================
+==========================  ==============  ==============  ==============  ==============
+Quantity                    12, S = 1       12, S = 2       13, S = 1       13, S = 2
+==========================  ==============  ==============  ==============  ==============
+N_DM, W, dk                 16, 4, 1        32, 4, 1        16, 3, 13       48, 5, 1
+delays                      0 to 15         0 to 31         0 to 195        0 to 47
+words used                  84 of 240       188 of 240      272 of 480      382 of 480
+X                           460             914             942             1,884
+16(X + 2)                   7,392 of 7,470  14,656 of       15,104 of       30,176 of
+                                            15,150          15,150          30,510
+walk bound 16(X + 2)/15     493 of 498      978 of 1,010    1,007 of 1,010  2,012 of 2,034
+==========================  ==============  ==============  ==============  ==============
+
+The walk bound is compared with S.N/8 - 14, the longest walk that ends before
+its deadline. A search can fit and still be refused by the rate check. With
+N_DM = 64, W = 1 and dk = 0 at S = 2 the search takes 204 of 240 words at
+LOG2_POINTS 12, with 16(X + 2) = 22,016 against 15,150, and 214 of 480 words
+at 13, with 30,608 against 30,510. No search with N_DM of 64 or more is
+admitted at S = 2 at either size.
+
+At LOG2_POINTS 12 no search with W = 8 fits, because 16 rings of at least 17
+words already exceed the region. At 13 the widest W = 8 search that fits has
+N_DM = 16 and dk = 10 (delays 0 to 150, 470 of 480 words).
 
 Reset
 -----
@@ -769,14 +855,29 @@ assertions are:
   datapath read or write of the accumulator,
 * each grant addresses a word from N/256 to N/16 - 1, and none comes while
   the loaded C is below 16 or ``fb_enable`` is 0, or in a cycle E,
-* the search makes no request from the run_end mark to the next restart mark,
-  and none but value-store writes before an admitting verdict,
+* the search makes no request in the cycle of a restart or run_end mark or
+  in the cycle after it, none from a run_end mark to the next restart mark,
+  none but value-store writes before an admitting verdict, and none in a run
+  with ``search_enable`` = 0, a failed check 1 or after a refusal,
+* no value-store write falls between a restart mark and the first
+  ``record_start`` beat after it, and the F_0 that the unit holds for the run
+  is ``first_spectrum`` of the first ``record_end`` beat after that
+  ``record_start``,
 * each granted read has ``rdata_valid`` three cycles later, and
   ``rdata_valid`` comes at no other time,
 * no granted read addresses a word with a write of the search still queued,
   and no lane issues two read-modify-writes of one word in one time sample,
+* in the walk of each time sample, the cycles that carry none of a channel
+  step, a grant to the search and a datapath access of the accumulator number
+  at most 32G + 64,
 * the walk of each time sample of an admitted run ends before the close mark
   of the following record,
+* pushes come one per cycle at most, and a push at a run end comes only in
+  cycle E + 2,
+* t_in rises by one per time sample up to 65,535 and then holds,
+* SEARCH_STATUS changes only in the cycle after a verdict, a restart mark or
+  a run_end mark, and no verdict or ``dedisp_ctrl_refused_event`` comes
+  between a run_end mark and the next restart mark,
 * the search reads the curve RAM on alternate cycles at most, and
   ``kfs_table_answer_checker`` holds the curve window to r + 8,
 * the queue level equals the accepted pushes less the pops since reset and
@@ -786,21 +887,31 @@ assertions are:
 * a drop comes only with a full queue and no pop, and a pop of an empty queue
   changes nothing.
 
-Cover points:
+Cover points of the top-level cases:
 
-* each of the seven refusal reasons, and an admission,
+* each of the seven refusal reasons, a RATE refusal of a search that fits,
+  and an admission,
 * an admitted run with a decreasing curve, one with m_d > 0 for all trials,
   and a ring wrap inside a walk,
 * a read-modify-write with open and add fields in one word,
 * a walk that ends within 64 cycles of its deadline, and a walk stalled by a
   filterbank access,
 * a merge that replaces H, one that adds a worse sample, a push at q = H_c,
-  pushes with H_c = 0, and a push at a run end,
+  pushes with H_c = 0, a step-4 push in E + 1 and a push in E + 2,
 * a push into a full queue with and without a pop, a pop of an empty queue,
   and pops on consecutive APB accesses,
 * a curve read during a walk and a curve write refused while running,
-* a run end during a walk, during the admission, and with a port read in
-  flight.
+* a run end during a walk (S = 3, see Tests).
+
+Cover points reached only in ``dedisp_run`` (see Tests):
+
+* a run end at each offset into the admission, before the verdict and after
+  it,
+* a run end with a port read in flight, and one with a run_end and a restart
+  mark in one cycle while a read is in flight,
+* a broken frame during a walk,
+* value beats of the old run after a restart mark,
+* t_in held at 65,535.
 
 Tests
 -----
@@ -816,18 +927,21 @@ Case                       What it checks
 ``search_pulse``           a dispersed pulse from the ADC model is found at its trial, width and
                            spectrum, entries against the model and series against the NumPy
                            brute force
-``search_pulse_offset``    a decreasing curve with its smallest u above 0, so m_d > 0 for all
-                           trials, against the model and the brute force
+``search_pulse_offset``    a decreasing curve with its smallest u above 0 and k_0.u_min >= 2^15,
+                           so m_d > 0 for all trials, against the model and the brute force
 ``search_noise``           Gaussian noise, the candidate count and each entry
 ``search_queue_full``      H_c = 0 and a low threshold fill the queue: drops counted, nothing
                            overwritten, pops on consecutive accesses, a pop and a push in one
                            cycle with the queue full and empty
-``search_commit``          a commit that changes no search field during a walk: the held
-                           candidate is pushed at the run end, and the warm-up begins again
+``search_commit``          commits that change no search field, at S = 1 after a merge that
+                           pushes in E + 1 and after one that leaves H for E + 2, and at S = 3
+                           during a walk: the run-end push, the warm-up begins again, and the
+                           new run's spectrum numbers start from its own F_0
 ``search_commit_stale``    a pulse in the old run just before a commit leaves no trace in the
                            new run
-``search_stop``            a STOP during a walk and a new START: the run-end push, CHAIN_BUSY
-                           and the drain bound unchanged
+``search_stop``            a STOP at S = 3 during a walk and a new START: the run-end push,
+                           SEARCH_STATUS after the run end, CHAIN_BUSY and the drain bound
+                           unchanged
 ``search_reset``           reset during a walk with samples arriving, the queue empty after it,
                            and an access in the first cycle after the reset
 ``search_channel_change``  a commit from the search at C = 16 to C = 1 and back, with each
@@ -836,16 +950,36 @@ Case                       What it checks
 ``search_gain_curve``      gains loaded after the curve and the curve after the gains, both
                            read back and both used
 ``search_refusals``        each refusal reason, including a commit that changes C under a
-                           curve loaded for another V and a switching diode: status, reason,
-                           interrupt, nothing searched, filterbank records unchanged
+                           curve loaded for another V, a switching diode and a search that fits
+                           but fails RATE (Sizes): status, reason, interrupt, nothing searched,
+                           filterbank records unchanged
 ``search_curve_access``    curve and SEARCH_CURVE_COUNT writes while running give PSLVERR,
                            curve reads during walks, and curve writes in the first cycles after
                            CHAIN_BUSY falls after a STOP, with the pushed candidates checked
-``search_heaviest``        the heaviest configuration of the size from the Sizes table, with
-                           the walk checker on
+``search_heaviest``        the heaviest loads of the size at S = 1 and S = 2 from the Sizes
+                           table, with the walk-rule and deadline assertions on
 ``search_reference``       make targets only: the reference configuration at full size with a
                            dispersed pulse
 =========================  =====================================================================
+
+A run end falls inside a walk only at S of 2 or more, with a walk longer than
+N/8 - 13 cycles. The walk of record t begins in c_t + 14, and the earliest run
+end after it that does not close a record is c_t + N/8 + 1, after the first
+spectrum of the next record. At S = 1 every STOP or commit ends the run after
+a record close, when the walk has already ended. At S = 2 no admitted search
+at LOG2_POINTS 12 or 13 is sure to walk that long, because neither its G.V
+channel steps nor its fewest port cycles reach N/8 - 12. ``search_commit``
+and ``search_stop`` therefore also run at LOG2_POINTS 12 with S = 3,
+N_DM = 64, W = 1 and dk = 0 (204 of 240 words, 16(X + 2) = 22,016 of 22,830)
+and end the run after the first spectrum of a record. Every walk there takes
+at least G.V = 512 channel steps, more than N/8 - 13 = 499.
+
+The top level cannot reach the other run-end cases. With C >= 16 the bounds
+of Admission put the verdict by E_r + 416 and the word A writes by E_r + 352
+at LOG2_POINTS 12, and by E_r + 544 and E_r + 640 at 13, all before
+E_r + N/8, the earliest run end. A read in flight at a run end depends on the
+design's timing, and the chain never breaks a frame. These cases are left to
+``dedisp_run``.
 
 The unit tests have testbenches of their own, and a RAM model behind the
 overlay port withholds up to 2 grants in every 32 cycles at random, as the
@@ -862,4 +996,12 @@ Test               What it checks
                    t - 2^(W-1) after the opening write, scores, the warm-up edge and ties
 ``dedisp_queue``   pop and push in one cycle with the queue full and empty, reads of an empty
                    queue, drops, pops on consecutive APB accesses, reset with entries
+``dedisp_run``     ``kfs_dedisp`` with its submodules, the value beats and marks driven
+                   directly: a run_end mark at every offset into the admission and into the
+                   walk, one with a port read in flight, a broken frame, a run_end and a
+                   restart mark in one cycle with a read in flight, a run end before the
+                   verdict, old value beats after a restart mark, a close mark in E, and a
+                   run of more than 65,536 time samples. Requests, pushes, events and
+                   SEARCH_STATUS are checked cycle by cycle against Run end and Admission,
+                   and entries against the reference model
 =================  ==========================================================================

@@ -581,3 +581,279 @@ edges from the block schedule and found them right.
        open record once.
      - ``a_lost_record`` fired on a scratch copy without the beat, and the
        abort assertion fired on one that set the mark for L = 2M.
+
+Review of the transient search
+------------------------------
+
+The transient search is the first item of the later work. It is one new unit,
+``kfs_dedisp``, beside the filterbank, and it keeps its buffers in the part of
+the filterbank accumulator that a filterbank of N/32 channels or fewer leaves
+idle. Because it changes the architecture, the plan was reviewed twice. The
+covers below are the cases and assertions planned in the Transient search note
+(Tests and Checker). The unit was not complete when these reviews were
+recorded, so none of its top-level cases had run.
+
+Plan of the search
+~~~~~~~~~~~~~~~~~~
+
+The plan of the search was reviewed by a reviewer who had only the
+requirements, the plan and the Filterbank and Interface notes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - The first plan kept the delay curve and the value store in gain
+       entries N/32 and up. With gains loaded for C = 1, a run at C = 16 with
+       the search and a commit back to C = 1 scaled 12,288 output channels by
+       delay values and old samples, and a full gain load while stopped
+       overwrote the curve.
+     - serious
+     - The gain table is not shared. The value store lies in the
+       accumulator's search region, which the filterbank never reads before
+       writing it in a record, and the curve has a RAM of its own.
+     - ``search_channel_change`` (C = 16 with the search to C = 1 and back,
+       every filterbank record against the model) and ``search_gain_curve``.
+   * - The walk of record A - 1 ran into spectrum A. A commit from C = 16
+       with the search to C = 1 let the walk add into words that the
+       filterbank had just written, so the first ring 1 record after it was
+       corrupt, and a commit from S = 4 with 192 trials to S = 1 overran the
+       two-sample store.
+     - serious
+     - The search's run ends where the filterbank's does. The filterbank
+       grants nothing in the run end cycle E, the unit abandons the walk, the
+       admission, its queued requests and its reads in flight in E + 1, and
+       it pushes the held candidate in E + 2, inside the filterbank's busy
+       time.
+     - ``search_channel_change``, ``search_rate_change``, ``search_commit``,
+       ``search_stop`` and ``dedisp_run``. Checker assertions on grants (none
+       in a cycle E or while C < 16) and on requests around the run end.
+   * - With the curve loaded for 4,096 channels, a commit to C = 32 checked
+       only the first half of the curve and admitted the search, and a pulse
+       was smeared and found at the wrong trial.
+     - serious
+     - The host writes SEARCH_CURVE_COUNT, and a restart refuses the search
+       (CHANNELS) unless V equals it.
+     - ``search_refusals`` (a commit that changes C under a curve loaded for
+       another V).
+   * - The opening write assumed a channel with delay 0. With the reference
+       frequency at the band edge the top channel had u = 40, so every trial
+       with k_d >= 820 never opened a bin and summed over laps of its ring.
+     - serious
+     - The channels with the trial's smallest delay m_d open the output time,
+       and adds into output times below -m_d are skipped.
+     - ``search_pulse_offset`` (m_d > 0 for all trials) against the model
+       and the NumPy brute force. ``dedisp_walk`` (m_d > 0, skipped adds).
+   * - A host that waited for CHAIN_BUSY to fall after a STOP and then wrote
+       a new curve changed it under the groups still walking the last
+       record, so the candidate pushed at the stop could be false.
+     - serious
+     - The walk ends with the filterbank's run, as above, so nothing of the
+       search runs once the chain is idle. Curve and SEARCH_CURVE_COUNT
+       writes are refused with PSLVERR unless the chain is stopped and idle.
+     - ``search_curve_access`` (curve writes in the first cycles after
+       CHAIN_BUSY falls after a STOP, pushed candidates against the model)
+       and ``search_stop``.
+   * - Only 184,960 bits are left under the SRAM limit by ``make synth``, so
+       every array of the search counts.
+     - minor
+     - The curve (65,536 bits) and the queue (8,192 bits) are the only new
+       arrays, and the per-trial state lies in the overlay. The total is
+       43,888,768 bits.
+     - SRAM total of ``make synth``.
+   * - A rate estimate that counted channel steps only was optimistic,
+       because read-modify-writes bunch at the low-frequency end of an f^-2
+       curve.
+     - minor
+     - The RATE check models the port per group, and the reference
+       configuration (V = 4,096, S = 2, N_DM = 64, W = 8, delays 0 to 819)
+       is admitted with 16(X + 2) = 399,712 of 491,310.
+     - ``search_reference`` (``make targets``) and ``search_heaviest``, with
+       the walk-rule and walk-deadline assertions.
+   * - At S = 1 the next record starts a few cycles after the previous one
+       ends, so a deadline at its start leaves the walk almost no time.
+     - minor
+     - The deadline is the close mark of the following record, and the rate
+       budget is 15(S.N/8 - 14).
+     - Walk-deadline assertion in every search case. ``search_heaviest`` at
+       S = 1 (7,392 of 7,470 at LOG2_POINTS 12, 15,104 of 15,150 at 13).
+   * - A boxcar that reads x[t - 2^(W-1)] after the same walk's opening write
+       needs one bin more than D_d + 2^(W-1).
+     - minor
+     - B_d = 8 ceil((D_d - m_d + E_W)/8) with E_W = max(2^(W-1) + 1, 8).
+     - ``dedisp_boxcar`` (W = 8 at the largest D that fits) and
+       ``dedisp_walk`` (the smallest rings).
+   * - Stale history after a restart left a lasting offset in the running
+       sums.
+     - minor
+     - Samples before the run's first output time count as zero. The
+       running sums start from 0 and the history term is 0 until the count
+       reaches the boxcar's width.
+     - ``search_commit_stale`` and ``dedisp_boxcar`` (zero history before
+       the first output time).
+   * - A switching noise diode steps the power of every channel and gave
+       about 366 false candidates a second.
+     - minor
+     - The search is refused (DIODE) while the diode switches.
+     - ``search_refusals`` (a switching diode).
+   * - The queue cannot sit in the overlay, whose port has the lowest
+       priority, because an APB read after a pop has no wait state.
+     - minor
+     - The queue is a 64 x 128 ``kfs_ram_1r1w`` array of its own, with the
+       head prefetched into flops.
+     - ``search_queue_full`` and ``dedisp_queue`` (pops on consecutive APB
+       accesses), and the checker's shadow queue.
+
+Unit note
+~~~~~~~~~
+
+The Transient search note, with the search parts of the Filterbank and
+Interface notes, was then reviewed by a reviewer who had only the
+requirements and the changed plan. The reviewer redid the fit and rate
+arithmetic over N_DM, W and dk at LOG2_POINTS 12 and 13, modelled the ring
+bin by bin with wraps for W = 1 to 8, and checked the dedispersion and running
+sums against a brute force. These were right, and so were the reference
+configuration, the bit widths, the merge and push rules and the SRAM total.
+Claims that depend on the RTL were not checked: the busy time to E + 7, the
+32 and 64 fixed cycles, the staging depth, the queue prefetch and the verdict
+latency. The last eight rows are rules that the note left unstated or stated
+twice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - The note said the fit binds first at the test sizes. It does not: at
+       LOG2_POINTS 12 with S = 2, N_DM = 64, W = 1 and dk = 0 fit in 204 of
+       240 words, but 16(X + 2) = 22,016 exceeds 15,150. The heaviest test
+       loads reached only 60% and 49% of the budget, so the walk deadline was
+       never stressed, and the per-cycle rule behind the rate check was
+       asserted only through the deadline.
+     - minor
+     - The sentence is gone. Sizes gives the heaviest admitted load per size
+       and S from a sweep of the admission formulas (7,392 of 7,470 and
+       14,656 of 15,150 at 12, 15,104 of 15,150 and 30,176 of 30,510 at 13),
+       and the checker counts the cycles of each walk that are none of a
+       channel step, a grant and a filterbank access (at most 32G + 64).
+     - ``search_heaviest`` (the four loads), ``search_refusals`` (a search
+       that fits but fails RATE), the walk-rule assertion and the cover point
+       of a walk that ends within 64 cycles of its deadline.
+   * - Several run-end cases could not happen at the top level. At S = 1 a
+       STOP or commit ends the run after a record close, when the walk has
+       ended, and at S = 2 no admitted search at LOG2_POINTS 12 or 13 is
+       sure to walk longer than N/8 - 13 cycles. The admission ends within
+       one spectrum at these sizes, and the chain never breaks a frame.
+     - minor
+     - Tests states the condition. ``search_commit`` and ``search_stop``
+       also run at LOG2_POINTS 12 with S = 3 and N_DM = 64, where every walk
+       takes at least 512 channel steps. A new unit test, ``dedisp_run``,
+       drives the value marks directly for the other cases, and the cover
+       points name the test that reaches them.
+     - ``search_commit``, ``search_stop`` and ``dedisp_run``.
+   * - At a commit the record that closes in E - 1 sends value beats up to
+       E + 12, after the new run's restart mark in E + 1. Taken as record 0
+       of the new run, they would fill slot 0 with old values and give F_0
+       the old record's spectrum, so every spectrum number of the new run
+       would be wrong.
+     - serious
+     - A run's values begin with the first ``record_start`` beat after its
+       restart mark, and F_0 comes from the first ``record_end`` beat after
+       that. Earlier beats are ignored.
+     - Checker assertion on value-store writes and F_0 after a restart
+       mark. ``search_commit`` (the new run's spectrum numbers against the
+       model), ``search_commit_stale`` and ``dedisp_run``.
+   * - A host read CANDIDATE_DATA0 from an empty queue, a push landed before
+       its next read, and CANDIDATE_DATA1 to 3 returned the new entry, which
+       the CANDIDATE_DATA3 read popped. Word 0 was lost with no count or
+       error.
+     - serious
+     - No change to the design. The host reads CANDIDATE_LEVEL first and
+       reads an entry only while the level it read is 1 or more, so the head
+       cannot change before its own pop (Interface note, Transient search).
+       The torn read is listed in Requests that meet.
+     - The APB host of every search case follows the rule, and
+       ``dedisp_queue`` reads an empty queue with a push in the same cycle.
+   * - ``search_pulse_offset`` did not give m_d > 0 for every trial. With
+       k_0 = 0 trial 0 has every delay 0, and any trial with
+       k_d.u_min < 2^15 rounds m_d to 0.
+     - minor
+     - The case requires k_0.u_min >= 2^15.
+     - ``search_pulse_offset`` and the cover point of m_d > 0 for all
+       trials.
+   * - The Buffer section said a wrapped walk ends in a lower word. It ends
+       in a higher one: with W = 1, D_d = 20, m_d = 0, B_d = 32 and
+       t_in = 36 the walk starts at bin 4 in word 0 and ends at bin 16 in
+       word 2. The rule that at least 7 spare bins keep a walk from visiting
+       a word twice was right, and 7 is the minimum.
+     - minor
+     - Reworded.
+     - ``dedisp_walk`` (ring wraps, the smallest rings at W of 3 or less) and
+       the assertion that no lane writes one word twice in a time sample.
+   * - The note did not say what the walk includes, although the rate proof
+       counts the last group's boxcar writes and the selection of P.
+     - minor
+     - The walk ends when the last group's boxcar step has written its state
+       words and P has been selected (Runs and time samples).
+     - Walk-deadline and walk-rule assertions, ``search_heaviest``.
+   * - At a commit the run_end and restart marks both fall in E + 1, and for
+       that cycle the request rule and the push of the old run's held
+       candidate were unclear.
+     - minor
+     - No request in the cycle of either mark or in the cycle after it. The
+       old run's candidate is kept through the restart mark and pushed in
+       E + 2, while the new run loads its settings and starts its admission
+       in E + 1 (Run end, Overlay port use).
+     - Request assertion. ``dedisp_run`` (both marks in one cycle with a read
+       in flight) and ``search_commit``.
+   * - A close mark in E, which comes with every STOP or commit at S = 1, was
+       not said to be merged.
+     - minor
+     - That merge counts and its step-4 push goes out in E + 1. The push in
+       E + 2 happens only if a candidate is still held, so two pushes never
+       meet.
+     - Push assertion, ``search_commit`` at S = 1, and the cover points of
+       both pushes.
+   * - The status and interrupt of a run that ends before its verdict were
+       not given. A refused run with N_DM = 256 at LOG2_POINTS 10 or 11
+       outlasts a one-spectrum run.
+     - minor
+     - The admission is abandoned without an event, and SEARCH_STATUS reads
+       0 until the next run's verdict.
+     - Status assertion and ``dedisp_run`` (run ends at every offset into
+       the admission).
+   * - After a run ended, "both fields hold" conflicted with SEARCHING
+       ending at the run_end mark.
+     - minor
+     - One rule in both notes: every restart mark clears the fields, a
+       verdict sets them, and the run_end mark clears SEARCHING while REFUSED
+       and REASON hold to the next restart mark.
+     - Status assertion. SEARCH_STATUS after the run end against the model
+       in ``search_stop`` and ``search_refusals``.
+   * - The width of t_in was not given. A 16-bit count that wraps after
+       65,536 records (2.8 s at full size with S = 1) would skip adds.
+     - minor
+     - t_in has 16 bits and saturates at 65,535. The skip and completion
+       tests compare it with values of at most 4,095, so they stay right.
+     - The t_in assertion and ``dedisp_run`` (a run of more than 65,536
+       time samples).
+   * - "Whenever check 1 passes" read as if the value store were written
+       with ``search_enable`` = 0.
+     - minor
+     - Value-store writes need ``search_enable`` = 1 and check 1 to pass, and
+       begin with the run's first ``record_start`` beat.
+     - Request assertion in every top-level case, most of which run with
+       the search off. ``search_refusals`` (FILTERBANK).
+   * - The prose said mu and sigma switch to shift a once n reaches 2^a and
+       called the early values running means. The formulas switch mu at
+       n = 2^a - 1 and sigma at n = 2^a, and the early weights are uneven.
+     - minor
+     - Prose corrected, formulas unchanged.
+     - ``dedisp_boxcar`` (the warm-up edge) against the reference model.

@@ -247,6 +247,12 @@ was high in the cycle before (a commit), or in which the input valid is low
 after a cycle with it high (the end of a run or a broken frame), and
 ``run_end`` is in cycle E + 1.
 
+At a commit E = e, so ``restart`` and ``run_end`` come in the same cycle,
+and the value beats of the record that closed in E - 1 go on to cycle E + 12,
+after both marks. No field of a beat names its run, so the search takes a
+run's values from the first ``record_start`` beat after its ``restart``
+(Transient search note, Runs and time samples).
+
 Accumulator overlay
 -------------------
 

@@ -459,18 +459,21 @@ SEARCH_STATUS:
 =======  ==========  ======================================================================
 Bits     Name        Meaning
 =======  ==========  ======================================================================
-0        SEARCHING   the current run was admitted, from the cycle after its verdict to the
-                     cycle of its run_end mark (Transient search note, Run end)
-1        REFUSED     REASON is not 0
-[6:4]    REASON      first failed check of the current run's admission, from the cycle
-                     after its verdict (Transient search note, Admission)
+0        SEARCHING   the current run was admitted
+1        REFUSED     the current or last run was refused, REASON is not 0
+[6:4]    REASON      first failed check of that run's admission (Transient search note,
+                     Admission)
 =======  ==========  ======================================================================
 
-REASON reads 0 after an admission, from a restart mark until its verdict, in
-a run with ``search_enable`` = 0 and after reset. After a run ends, both
-fields hold until the next restart mark. The codes are those of
-``kfs_search_reason_e``: 1 FILTERBANK, 2 CHANNELS, 3 CURVE, 4 DIODE, 5 DELAY,
-6 FIT and 7 RATE.
+The three fields are cleared at every restart and set only by a verdict. A
+restart mark in cycle r clears them from cycle r + 1, and a verdict in cycle v
+sets SEARCHING, or REFUSED with REASON, from cycle v + 1. The run_end mark in
+cycle E + 1 clears SEARCHING from cycle E + 2, while REFUSED and REASON hold
+until the next restart mark (Transient search note, Run end). A run that ends
+before its verdict raises no event and reads 0 until the next run's verdict,
+and so does a run with ``search_enable`` = 0. After reset all fields read 0.
+The codes are those of ``kfs_search_reason_e``: 1 FILTERBANK, 2 CHANNELS,
+3 CURVE, 4 DIODE, 5 DELAY, 6 FIT and 7 RATE.
 
 SEARCH_CURVE_COUNT [12:0] holds the number of output channels that the curve
 was loaded for, 0 after reset. The search is refused at a restart unless it
@@ -495,11 +498,17 @@ CANDIDATE_DATA3    [30:28]  width index k, the boxcar is 2^k samples
 A read of CANDIDATE_DATA3 with access cycle a pops the head when the queue is
 not empty. It returns word 3 of the popped entry, and CANDIDATE_LEVEL and the
 data registers show the next entry from cycle a+1. Reading the other words
-pops nothing, so the host reads words 0 to 2 and then word 3. A push in cycle
-p is counted in CANDIDATE_LEVEL from cycle p+1 and sets IRQ_STATUS.CANDIDATE.
-A push into a full queue without a pop in the same cycle is dropped and
-counted in STAT_CANDIDATES_DROPPED. A reset empties the queue, and stops and
-restarts keep it.
+pops nothing. A push in cycle p is counted in CANDIDATE_LEVEL from cycle p+1
+and sets IRQ_STATUS.CANDIDATE. A push into a full queue without a pop in the
+same cycle is dropped and counted in STAT_CANDIDATES_DROPPED. A reset empties
+the queue, and stops and restarts keep it.
+
+The host must read CANDIDATE_LEVEL first and read an entry, CANDIDATE_DATA0
+to CANDIDATE_DATA3 in that order, only while the level it read is 1 or more.
+A level of n allows n entries to be read without reading it again. Only the
+host's own CANDIDATE_DATA3 read removes the head, so the four words come from
+one entry. The head is not latched, and a read begun with the queue empty can
+mix two states (see Requests that meet).
 
 Run control
 -----------
@@ -963,8 +972,15 @@ Read of CANDIDATE_DATA0 to 3 with the      returns 0, pops nothing, no error
 queue empty
 Candidate push into a full queue with no   entry dropped, STAT_CANDIDATES_DROPPED adds 1, no
 pop in that cycle                          IRQ_STATUS.CANDIDATE, the queue unchanged
+Candidate read begun with the queue empty  CANDIDATE_DATA0 returns 0, the later reads return
+and a push before its CANDIDATE_DATA3      words 1 to 3 of the new entry, and the CANDIDATE_DATA3
+read                                       read pops it. The host rule of Transient search
+                                           avoids this.
 STOP, commit or broken frame during a      the walk and its time sample are abandoned, the held
 search walk                                candidate is pushed two cycles after the run end
+STOP or commit right after the last        the search merges the record's result and pushes
+spectrum of a record (every one at S = 1)  at most one candidate per cycle (Transient search
+                                           note, Run end)
 Commit that changes no search field        the search restarts at A and warms up again
 Reset with candidates queued               the queue is emptied, nothing is counted
 Shadow write while a commit is pending     refused with PSLVERR, shadow unchanged
