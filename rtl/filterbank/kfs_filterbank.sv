@@ -1,4 +1,4 @@
-// Filterbank: Stokes I channel and time sums, gain table and record control.
+// Filterbank: Stokes I channel and time sums, gain table, record control and search overlay.
 module kfs_filterbank
   import kfs_pkg::*;
 #(
@@ -17,7 +17,12 @@ module kfs_filterbank
     output logic                [    AXI_DATA_W-1:0] filterbank_dma_data,
     output kfs_header_t                              filterbank_dma_header,
     output logic                [CONFIG_COUNT_W-1:0] filterbank_ctrl_config_count,
-    output logic                                     filterbank_busy
+    output logic                                     filterbank_busy,
+    output kfs_fb_value_t                            filterbank_dedisp_value,
+    /* verilator lint_off UNUSEDSIGNAL */  // address bits above the accumulator below full size
+    input  kfs_overlay_req_t                         dedisp_filterbank_overlay,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output kfs_overlay_rsp_t                         filterbank_dedisp_overlay
 );
 
   // SIZES
@@ -34,6 +39,7 @@ module kfs_filterbank
   localparam int unsigned GAIN_W = 15;
   localparam int unsigned CHANNEL_LOG2_MAX = 6;
   localparam int unsigned ABORT_DELAY = 24;
+  localparam int unsigned SEARCH_CHANNEL_LOG2_MIN = 4;  // overlay open from C = 16
   localparam logic [WORD_ADDR_W-1:0] LAST_WORD = '1;
 
   typedef struct packed {
@@ -66,6 +72,7 @@ module kfs_filterbank
   fb_cfg_t                         cfg_now;
   fb_cfg_t                         cfg_fresh;
   logic                            restart;
+  logic                            run_end;
   logic                            frame_break;
   logic       [               7:0] spectrum_index_q;
   logic       [               7:0] spectrum_index_now;
@@ -79,6 +86,9 @@ module kfs_filterbank
 
   // A frame that loses valid before its frame_end is broken.
   assign frame_break = in_frame_open_q & ~in_frame.valid;
+
+  // Run end E, a commit or the loss of input valid
+  assign run_end = in_valid_q & (~in_frame.valid | restart);
 
   always_comb begin
     cfg_fresh.enable = cfg.fb_enable;
@@ -413,30 +423,56 @@ module kfs_filterbank
   // Reads are issued one cycle before the launch, so that the word arrives at
   // r2 after the RAM read latency, and writes go four cycles after the
   // launch. Words are launched on every second cycle at most, always on the
-  // same beat parity, so a read and a write never meet.
+  // same beat parity, so a read and a write never meet. The search overlay
+  // gets the cycles that neither uses.
   logic                              acc_read;
   logic                              acc_write;
   logic [WORD_ADDR_W-1:0]            acc_write_addr;
   logic [      SLOTS-1:0][SUM_W-1:0] acc_write_data;
   logic [      SLOTS-1:0][SUM_W-1:0] acc_read_data;
+  logic                              overlay_grant;
+  logic [WORD_ADDR_W-1:0]            overlay_addr;
 
   if (RAM_READ_LATENCY != 3) begin : g_latency_check
     $error("kfs_filterbank: the RAM read stage is placed for a read latency of 3");
   end
 
   assign acc_read = launch_next & ~s4_ctx.first;
+  assign overlay_addr = WORD_ADDR_W'(dedisp_filterbank_overlay.address);
 
   kfs_ram_sp #(
       .WIDTH(SLOTS * SUM_W),
       .DEPTH(WORDS)
   ) u_accumulator (
       .clk  (clk),
-      .en   (acc_read | acc_write),
-      .we   (acc_write),
-      .addr (acc_write ? acc_write_addr : launch_next_addr),
-      .wdata(acc_write_data),
+      .en   (acc_read | acc_write | overlay_grant),
+      .we   (acc_write | (overlay_grant & dedisp_filterbank_overlay.write)),
+      .addr (acc_write ? acc_write_addr : (acc_read ? launch_next_addr : overlay_addr)),
+      .wdata(acc_write ? acc_write_data : dedisp_filterbank_overlay.wdata),
       .rdata(acc_read_data)
   );
+
+  // SEARCH OVERLAY
+  // Lowest priority. A request is served in its own cycle or not at all.
+  logic [RAM_READ_LATENCY-1:0] overlay_read_q;
+
+  assign overlay_grant = dedisp_filterbank_overlay.valid & loaded_cfg_q.enable
+                       & (loaded_cfg_q.channel_log2 >= 3'(SEARCH_CHANNEL_LOG2_MIN)) & ~run_end
+                       & ~acc_read & ~acc_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlay_read_q <= '0;
+    end else begin
+      overlay_read_q <= {
+        overlay_read_q[RAM_READ_LATENCY-2:0], overlay_grant & ~dedisp_filterbank_overlay.write
+      };
+    end
+  end
+
+  assign filterbank_dedisp_overlay.grant       = overlay_grant;
+  assign filterbank_dedisp_overlay.rdata_valid = overlay_read_q[RAM_READ_LATENCY-1];
+  assign filterbank_dedisp_overlay.rdata       = acc_read_data;
 
   // GAIN TABLE RAM
   logic                                gain_read;
@@ -590,27 +626,57 @@ module kfs_filterbank
     end
   end
 
+  // SEARCH TAP MARKS
+  // The marks report the input one cycle late, beside the loaded settings.
+  logic          tap_close_q;
+  logic          tap_run_end_q;
+  kfs_fb_value_t tap_marks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_close_q   <= 1'b0;
+      tap_run_end_q <= 1'b0;
+    end else begin
+      tap_close_q   <= in_end & ctx_q.last & ctx_q.enable;
+      tap_run_end_q <= run_end;
+    end
+  end
+
+  always_comb begin
+    tap_marks = '0;
+    tap_marks.close = tap_close_q;
+    tap_marks.restart = s1_restart;
+    tap_marks.run_end = tap_run_end_q;
+    tap_marks.enable = loaded_cfg_q.enable;
+    tap_marks.channel_log2 = loaded_cfg_q.channel_log2;
+    tap_marks.time_sum_m1 = loaded_cfg_q.time_sum_m1;
+    tap_marks.bits = loaded_cfg_q.bits;
+    tap_marks.first_spectrum = {header_out_q.first_spectrum_hi, header_out_q.first_spectrum_lo};
+  end
+
   // OUTPUT
   logic pack_busy;
 
   kfs_filterbank_pack #(
       .LOG2_POINTS(LOG2_POINTS)
   ) u_pack (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .beat_valid         (serial_valid),
-      .beat_sum           (serial_sum),
-      .beat_gain          (serial_gain_value),
-      .beat_offset        (serial_offset),
-      .beat_group         (PHASE_W'({serial_word_addr, serial_half})),
-      .beat_last          (serial_final & serial_half),
-      .beat_bits          (serial_ctx.bits),
-      .beat_shift         (serial_ctx.shift),
-      .beat_channel_log2  (serial_ctx.channel_log2),
-      .abort_request      (break_pipe[ABORT_DELAY-1]),
-      .filterbank_dma_ctrl(filterbank_dma_ctrl),
-      .filterbank_dma_data(filterbank_dma_data),
-      .pack_busy          (pack_busy)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .beat_valid             (serial_valid),
+      .beat_sum               (serial_sum),
+      .beat_gain              (serial_gain_value),
+      .beat_offset            (serial_offset),
+      .beat_group             (PHASE_W'({serial_word_addr, serial_half})),
+      .beat_last              (serial_final & serial_half),
+      .beat_bits              (serial_ctx.bits),
+      .beat_shift             (serial_ctx.shift),
+      .beat_channel_log2      (serial_ctx.channel_log2),
+      .abort_request          (break_pipe[ABORT_DELAY-1]),
+      .filterbank_dma_ctrl    (filterbank_dma_ctrl),
+      .filterbank_dma_data    (filterbank_dma_data),
+      .pack_busy              (pack_busy),
+      .tap_marks              (tap_marks),
+      .filterbank_dedisp_value(filterbank_dedisp_value)
   );
 
   assign filterbank_busy = s1_valid | s2_valid | s3_valid | s4_valid | launch_valid | r1_valid

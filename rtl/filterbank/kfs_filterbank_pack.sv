@@ -19,7 +19,9 @@ module kfs_filterbank_pack
     input logic abort_request,
     output kfs_record_ctrl_t filterbank_dma_ctrl,
     output logic [AXI_DATA_W-1:0] filterbank_dma_data,
-    output logic pack_busy
+    output logic pack_busy,
+    input kfs_fb_value_t tap_marks,  // run marks and loaded settings
+    output kfs_fb_value_t filterbank_dedisp_value
 );
 
   // SIZES
@@ -230,5 +232,17 @@ module kfs_filterbank_pack
   assign filterbank_dma_ctrl.length       = out_length_q;
   assign filterbank_dma_data              = out_data_q;
   assign pack_busy                        = (|valid_pipe) | record_open_q | out_valid_q;
+
+  // SEARCH TAP
+  // Values leave as they are placed, whether or not the DMA takes the record.
+  always_comb begin
+    filterbank_dedisp_value = tap_marks;
+    filterbank_dedisp_value.valid = valid_pipe[3];
+    filterbank_dedisp_value.record_start = valid_pipe[3] & (info_s4.group == '0);
+    filterbank_dedisp_value.record_end = valid_pipe[3] & info_s4.last;
+    filterbank_dedisp_value.record_abort = abort_now;
+    filterbank_dedisp_value.group = SEARCH_GROUP_W'(info_s4.group);
+    filterbank_dedisp_value.value = s4_value;
+  end
 
 endmodule

@@ -18,6 +18,8 @@ OP_W = 1 + 1 + 2 + 20 + 32
 CFG_W = 1 + 3 + 9 + 2 + 5
 ABORT_LATENCY = 25  # cycles from the first cycle without valid to abort
 BREAK_GAP = ABORT_LATENCY  # earliest frame start after a broken frame, in the same count
+CLOSE_TO_END = 12  # record_end beat of the search tap after the close mark
+SEARCH_C_MIN = 4  # log2 C from which the accumulator overlay is open
 
 HEADER_FIELDS = [("block_word", 512), ("reserved_15", 32), ("reserved_14", 32),
                  ("masked_channels", 32), ("spectra", 32), ("blanked_blocks", 32),
@@ -61,6 +63,43 @@ def requantize(acc, table, shift, bits):
     return out
 
 
+def tap_groups(values):
+    """Search tap beats of one record: four values per group, channel order."""
+    return [tuple(values[i:i + 4]) for i in range(0, len(values), 4)]
+
+
+def expected_marks(meta):
+    """Restart, run_end and loaded-setting changes, as the Filterbank note defines them.
+
+    A mark reports an event at the input one cycle late, and a reset clears the
+    loaded settings from the cycle after its first reset line.
+    """
+    zeros = (0, 0, 0, 0)
+    valid_prev = False
+    loaded = False
+    loaded_count = 0
+    loaded_cfg = zeros
+    restarts, run_ends, changes = [], [], []
+    for cycle, m in enumerate(meta):
+        if m["reset"]:
+            if loaded_cfg != zeros:
+                changes.append((cycle + 1, zeros))
+            valid_prev, loaded, loaded_count, loaded_cfg = False, False, 0, zeros
+            continue
+        start = m["valid"] and m["start"]
+        restart = start and (not loaded or not valid_prev or m["count"] != loaded_count)
+        if valid_prev and (not m["valid"] or restart):
+            run_ends.append(cycle + 1)
+        if restart:
+            restarts.append(cycle + 1)
+            loaded, loaded_count = True, m["count"]
+            if m["cfg"] != loaded_cfg:
+                changes.append((cycle + 1, m["cfg"]))
+                loaded_cfg = m["cfg"]
+        valid_prev = m["valid"]
+    return restarts, run_ends, changes
+
+
 def pack_payload(values, bits):
     per_beat = 128 // bits
     beats = []
@@ -79,6 +118,7 @@ class Scenario:
         self.channels = self.n // 2
         self.rng = rng
         self.lines = []
+        self.meta = []  # input events per line, for the search tap marks
         self.records = []
         self.ops = []  # expected responses
         self.table = {o: (0, 0) for o in range(self.channels)}
@@ -90,9 +130,12 @@ class Scenario:
         self.spectrum = int(rng.integers(0, 1 << 47))
 
     # vector lines
-    def line(self, frame=0, power=0, cfg=None, op=None, reset=0):
+    def line(self, frame=0, power=0, cfg=None, op=None, reset=0, meta=None):
+        meta = meta or {"valid": 0, "start": 0, "end": 0, "count": 0, "cfg": None, "narrow": 0}
+        meta["reset"] = reset
+        self.meta.append(meta)
         cfg = cfg or self.cfg
-        word = (reset << 1) | cfg["enable"]
+        word = (meta["narrow"] << 2) | (reset << 1) | cfg["enable"]
         word = (word << 3) | cfg["channel_log2"]
         word = (word << 9) | cfg["time_sum"]
         word = (word << 2) | cfg["bits"]
@@ -178,6 +221,8 @@ class Scenario:
             self.loaded_enable = cfg["enable"]
             self.counts.append(count)
             c, s, code, bits, shift = effective(cfg)
+            loaded = (cfg["enable"], c, s - 1, code)
+            narrow = int(cfg["enable"] and c < SEARCH_C_MIN)
             group = []
             made = 0
             for f_index, (values, masks) in enumerate(frames):
@@ -217,7 +262,9 @@ class Scenario:
                     frame = pack_frame(1, int(t == 0), int(t == self.cycles - 1),
                                        tag if t == 0 else junk_tag,
                                        status if t == self.cycles - 1 else junk_status)
-                    self.line(frame=frame, power=power, cfg=shown, op=op)
+                    meta = {"valid": 1, "start": int(t == 0), "end": int(t == self.cycles - 1),
+                            "count": count, "cfg": loaded, "narrow": narrow}
+                    self.line(frame=frame, power=power, cfg=shown, op=op, meta=meta)
                 assert not frame_ops
                 if broken:
                     assert not placed
@@ -225,12 +272,19 @@ class Scenario:
                         assert len(group) != s - 1, "reset only outside a record's last spectrum"
                         self.reset(3)
                     elif cfg["enable"] and len(group) == s - 1:
-                        self.records.append({"aborted": True, "abort_cycle": len(self.lines) + ABORT_LATENCY})
+                        # every word whose channels all arrived still reaches the tap
+                        words = (4 * cut >> c) // 8
+                        partial = self.make_record(group + [(tag, status, values, masks)], cfg, 0)
+                        self.records.append({"aborted": True,
+                                             "abort_cycle": len(self.lines) + ABORT_LATENCY,
+                                             "tap": tap_groups(partial["values"][:8 * words])})
                     break
                 group.append((tag, status, values, masks))
                 if len(group) == s:
                     if cfg["enable"]:
-                        self.records.append(self.make_record(group, cfg, int(made == 0)))
+                        record = self.make_record(group, cfg, int(made == 0))
+                        record["close"] = len(self.lines)
+                        self.records.append(record)
                     made += 1
                     group = []
         assert not placed, "table operations placed outside the run"
@@ -267,7 +321,8 @@ class Scenario:
             "first_spectrum_hi": tag["spectrum"] >> 32,
             "first_spectrum_lo": tag["spectrum"] & 0xFFFFFFFF})
         return {"aborted": False, "beats": beats, "length": 128 + 16 * len(beats),
-                "header": header, "first": tag["spectrum"], "cfg": (c, s, bits, shift)}
+                "header": header, "first": tag["spectrum"], "cfg": (c, s, bits, shift),
+                "values": values, "tap": tap_groups(values)}
 
 
 def random_frames(scenario, count, kind, mask_rate, top=I_MAX):
@@ -452,10 +507,44 @@ def generate(args):
                            broken, gap)
     sc.idle(50)
 
+    # run 8: the search's channel counts, commits into and out of C below 16
+    wide = ch >> SEARCH_C_MIN
+    sc.idle(8 * wide + 100, [sc.write_op(o, int(rng.integers(1, 9)), int(rng.integers(-20, 21)))
+                             for o in range(wide)])
+    sc.run([
+        (count, cfg(1, 4, 1, 0, 4), random_frames(sc, 3, "small", 0.1, 300), []),
+        (count + 1, cfg(1, 5, 3, 1, 8), random_frames(sc, 6, "small", 0.1, 300), []),
+        (count + 2, cfg(1, 6, 2, 2, 9), random_frames(sc, 4, "small", 0.1, 300), []),
+        (count + 3, cfg(1, 0, 1, 0, 24), random_frames(sc, 2, "random", 0.1), []),
+        (count + 4, cfg(1, 4, 2, 0, 5), random_frames(sc, 4, "small", 0.1, 300), []),
+        (count + 5, cfg(1, 3, 2, 0, 5), random_frames(sc, 2, "small", 0.1, 300), []),
+        (count + 6, cfg(1, 7, 1, 1, 6), random_frames(sc, 3, "small", 0.0, 300), []),
+        (count + 7, cfg(0, 4, 1, 0, 4), random_frames(sc, 2, "small", 0.1, 300), []),
+        (count + 8, cfg(1, 4, 4, 0, 3), random_frames(sc, 6, "small", 0.1, 300), []),
+    ])
+    count += 9
+    sc.idle(60)
+
+    # a C = 16 record cut in its last spectrum after two words, then a reset
+    # inside a record and a stop and start
+    sc.run([(count, cfg(1, 4, 2, 0, 4), random_frames(sc, 4, "small", 0.1, 300), [])], break_at=70)
+    count += 1
+    sc.idle(BREAK_GAP + 10)
+    sc.run([(count, cfg(1, 4, 3, 0, 3), random_frames(sc, 2, "small", 0.1, 300), [])], reset_at=50)
+    count += 1
+    sc.idle(20)
+    sc.run([(count, cfg(1, 5, 1, 0, 6), random_frames(sc, 3, "small", 0.1, 300), [])])
+    count += 1
+    sc.idle(40)
+    sc.run([(count, cfg(1, 4, 1, 0, 4), random_frames(sc, 2, "small", 0.1, 300), [])])
+    sc.idle(50)
+
     with open(args.vectors, "w") as handle:
         for line in sc.lines:
             handle.write(f"{line:x}\n")
-    np.save(args.expected, np.array({"records": sc.records, "ops": sc.ops, "counts": sc.counts},
+    restarts, run_ends, loaded = expected_marks(sc.meta)
+    np.save(args.expected, np.array({"records": sc.records, "ops": sc.ops, "counts": sc.counts,
+                                     "restarts": restarts, "run_ends": run_ends, "loaded": loaded},
                                     dtype=object), allow_pickle=True)
     print(len(sc.lines))
 
@@ -469,9 +558,49 @@ def check(args):
     responses = []
     counts = []
     end_state = None
+    taps = []
+    tap = None
+    marks = {"close": [], "restart": [], "run_end": []}
+    loaded = []
     with open(args.output) as handle:
         for line in handle:
             parts = line.split()
+            if parts[0] == "V":
+                cycle, group, start, end, first = (int(v) for v in parts[1:6])
+                values = tuple(int(v) for v in parts[6:10])
+                if start:
+                    if tap is not None:
+                        errors.append(f"tap record_start inside a record at {cycle}")
+                    tap = {"cycles": [], "groups": [], "values": [], "abort": None}
+                if tap is None:
+                    errors.append(f"tap beat outside a record at {cycle}")
+                    continue
+                tap["cycles"].append(cycle)
+                tap["groups"].append(group)
+                tap["values"].append(values)
+                if end:
+                    tap["end"], tap["first"] = cycle, first
+                    taps.append(tap)
+                    tap = None
+                continue
+            if parts[0] == "A":
+                if tap is None:
+                    errors.append(f"tap abort outside a record at {parts[1]}")
+                else:
+                    tap["abort"] = int(parts[1])
+                    taps.append(tap)
+                    tap = None
+                continue
+            if parts[0] == "K":
+                for name, flag in zip(("close", "restart", "run_end"), parts[2:5]):
+                    if int(flag):
+                        marks[name].append(int(parts[1]))
+                continue
+            if parts[0] == "L":
+                word = int(parts[2], 16)
+                loaded.append((int(parts[1]), (word >> 13, (word >> 10) & 7, (word >> 2) & 0xFF,
+                                               word & 3)))
+                continue
             if parts[0] == "D":
                 _, cycle, valid, start, end, abort, length, data = parts
                 valid, start, end, abort = int(valid), int(start), int(end), int(abort)
@@ -540,6 +669,47 @@ def check(args):
                                  f"vs {(exp['header'] >> shift) & ((1 << width) - 1):#x}")
             errors.append(f"{label}: header differs in {', '.join(names)}")
 
+    # search tap, for every record made, complete or cut
+    if tap is not None:
+        errors.append("tap record left open at the end")
+    if len(taps) != len(want):
+        errors.append(f"{len(taps)} tap records, expected {len(want)}")
+    for index, (got, exp) in enumerate(zip(taps, want)):
+        label = f"tap record {index}"
+        if got["values"] != exp["tap"]:
+            bad = [i for i, (a, b) in enumerate(zip(got["values"], exp["tap"])) if a != b]
+            errors.append(f"{label}: {len(got['values'])} groups, expected {len(exp['tap'])}, "
+                          f"{len(bad)} differ")
+        if got["groups"] != list(range(len(got["groups"]))):
+            errors.append(f"{label}: groups out of order")
+        cycles = got["cycles"]
+        if any(cycles[i + 1] != cycles[i] + 1 for i in range(0, len(cycles) - 1, 2)):
+            errors.append(f"{label}: the two beats of a word are not in consecutive cycles")
+        if exp["aborted"]:
+            if got["abort"] != exp["abort_cycle"] - 1:
+                errors.append(f"{label}: abort at {got['abort']}, "
+                              f"expected {exp['abort_cycle'] - 1}")
+            continue
+        if got["abort"] is not None:
+            errors.append(f"{label}: aborted at {got['abort']}")
+            continue
+        if got["end"] != exp["close"] + CLOSE_TO_END:
+            errors.append(f"{label}: record_end at {got['end']}, "
+                          f"expected {exp['close'] + CLOSE_TO_END}")
+        if got["first"] != exp["first"]:
+            errors.append(f"{label}: first spectrum {got['first']:#x}, expected {exp['first']:#x}")
+    closes = [r["close"] for r in want if not r["aborted"]]
+    for name, exp in (("close", closes), ("restart", expected["restarts"]),
+                      ("run_end", expected["run_ends"])):
+        if marks[name] != exp:
+            wrong = [(a, b) for a, b in zip(marks[name], exp) if a != b][:3]
+            errors.append(f"{len(marks[name])} {name} marks, expected {len(exp)}, "
+                          f"first differences {wrong}")
+    if loaded[:1] != [(0, (0, 0, 0, 0))] or loaded[1:] != expected["loaded"]:
+        wrong = [(a, b) for a, b in zip(loaded[1:], expected["loaded"]) if a != b][:3]
+        errors.append(f"{len(loaded) - 1} loaded-setting changes, "
+                      f"expected {len(expected['loaded'])}, first differences {wrong}")
+
     ops = expected["ops"]
     if len(responses) != len(ops):
         errors.append(f"{len(responses)} table responses, expected {len(ops)}")
@@ -558,7 +728,8 @@ def check(args):
     if end_state != (0, 0):
         errors.append(f"busy or valid at the end: {end_state}")
 
-    print(f"{len(records)} records, {len(responses)} table responses")
+    print(f"{len(records)} records, {len(taps)} tap records, {len(marks['restart'])} restarts, "
+          f"{len(marks['run_end'])} run ends, {len(responses)} table responses")
     for line in errors[:20]:
         print("ERROR", line)
     print(("PASS" if not errors else "FAIL") + f" filterbank LOG2_POINTS={args.log2_points}")

@@ -3,7 +3,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 
-build=build/filterbank
+build=${FILTERBANK_BUILD:-build/filterbank}
 status=0
 for log2_points in ${SIZES:-10 11}; do
   work=${build}/n${log2_points}
