@@ -39,6 +39,13 @@ rtl/integrator/kfs_integrator.sv
 rtl/filterbank/kfs_filterbank.sv
 rtl/filterbank/kfs_filterbank_pack.sv
 rtl/filterbank/kfs_filterbank_table.sv
+rtl/dedisp/kfs_dedisp_curve.sv
+rtl/dedisp/kfs_dedisp_walk.sv
+rtl/dedisp/kfs_dedisp_port.sv
+rtl/dedisp/kfs_dedisp_boxcar.sv
+rtl/dedisp/kfs_dedisp_select.sv
+rtl/dedisp/kfs_dedisp_queue.sv
+rtl/dedisp/kfs_dedisp.sv
 rtl/dma/kfs_dma.sv
 rtl/dma/kfs_dma_axi_write.sv
 rtl/dma/kfs_dma_fifo.sv

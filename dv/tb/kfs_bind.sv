@@ -105,6 +105,41 @@ bind kfs_ctrl kfs_ctrl_checker u_ctrl_checker (
 );
 `endif
 
+// The search checker reads the run state and the curve port of the unit
+`ifdef KFS_CHECKER_DEDISP_SIZED
+bind kfs_dedisp kfs_dedisp_checker #(
+    .LOG2_POINTS(LOG2_POINTS)
+) u_dedisp_checker (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .filterbank_dedisp_value    (filterbank_dedisp_value),
+    .dedisp_filterbank_overlay  (dedisp_filterbank_overlay),
+    .filterbank_dedisp_overlay  (filterbank_dedisp_overlay),
+    .table_req                  (table_req),
+    .dedisp_ctrl_table_rsp      (dedisp_ctrl_table_rsp),
+    .ctrl_dedisp_pop            (ctrl_dedisp_pop),
+    .dedisp_ctrl_head           (dedisp_ctrl_head),
+    .dedisp_ctrl_level          (dedisp_ctrl_level),
+    .dedisp_ctrl_candidate_event(dedisp_ctrl_candidate_event),
+    .dedisp_ctrl_dropped_event  (dedisp_ctrl_dropped_event),
+    .dedisp_ctrl_refused_event  (dedisp_ctrl_refused_event),
+    .dedisp_ctrl_searching      (dedisp_ctrl_searching),
+    .dedisp_ctrl_reason         (dedisp_ctrl_reason),
+    .admit_start                (admit_start_q),
+    .verdict_taken              (verdict_taken),
+    .verdict_reason             (verdict_reason),
+    .state_ready                (state_ready),
+    .decreasing                 (decreasing),
+    .walk_pending               (walk_pending_q),
+    .sample_active              (sample_active_q),
+    .walks_complete             (walks_complete),
+    .search_read                (u_curve.search_read),
+    .select_queue_push          (select_queue_push),
+    .select_queue_entry         (select_queue_entry),
+    .hold                       (hold_q)
+);
+`endif
+
 // The drain checker sits at the top, where chain_busy is formed
 `ifdef KFS_CHECKER_TOP_SIZED
 `KFS_BIND_SIZED(top)
