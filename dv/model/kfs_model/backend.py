@@ -233,6 +233,7 @@ class Filterbank:
         self.gain_table = np.zeros(channels, dtype=np.int64)
         self.offset_table = np.zeros(channels, dtype=np.int64)
         self.segment = None
+        self.segments = []   # every restart of a run, for the transient search
 
     def set_entry(self, index, word):
         self.gain_table[index] = word & 0x7FFF
@@ -246,7 +247,8 @@ class Filterbank:
         code = min(cfg['fb_bits'], 2)  # 2 and 3 both select 2 bits
         self.segment = {'A': spectrum.number, 'enable': cfg['fb_enable'], 'c': c, 'S': s,
                         'code': code, 'bits': (8, 4, 2)[code], 'shift': cfg['fb_shift'],
-                        'first_record': True}
+                        'first_record': True, 'cfg': cfg, 'index': len(self.segments)}
+        self.segments.append(self.segment)
         self.pending = []
 
     def end_segment(self):
@@ -296,10 +298,12 @@ class Filterbank:
             'saturation_count': sum(sp.status['saturation_count'] for sp, _ in spectra),
         }
         seg['first_record'] = False
+        # the values also go to the transient search, whatever the DMA does with the record
         self.records.append({'kind': 'record', 'first_spectrum': first.number,
                              'header': header, 'payload': payload,
                              'start_spectrum': spectra[-1][0].number,
-                             'end_spectrum': spectra[-1][0].number, 'run': first.run})
+                             'end_spectrum': spectra[-1][0].number, 'run': first.run,
+                             'values': y, 'segment': seg['index']})
 
 
 def pack_values(values, bits):

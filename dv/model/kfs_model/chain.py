@@ -1,7 +1,9 @@
 import os
 import sys
 
-from . import adc, backend, control, datapath, dma, ingress, regs
+import numpy as np
+
+from . import adc, backend, control, datapath, dma, ingress, regs, search
 from .common import Sizes
 
 SCRIPTS = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
@@ -53,10 +55,43 @@ def default_coefficients(log2_points):
     return gen_coefficients.stored_half(log2_points)
 
 
+def filterbank_input(sizes, run, spectrum):
+    """Cycle in which the frame_start beat of a spectrum of a run is at the
+    filterbank input."""
+    return run['start'] + spectrum * sizes.frame_cycles + sk_latency(sizes) \
+        + control.SK_FILTERBANK_LATENCY
+
+
+def search_runs(sizes, run, segments, items):
+    """One search run per filterbank restart of a chain run. A commit ends a run
+    at the next restart, a STOP in the cycle after the frame_end beat of the last
+    spectrum, and a reset or the end of the case leaves it without a run end."""
+    frame = sizes.frame_cycles
+    out = []
+    for index, segment in enumerate(segments):
+        restart = filterbank_input(sizes, run, segment['A'])
+        if index + 1 < len(segments):
+            end = filterbank_input(sizes, run, segments[index + 1]['A'])
+        elif run.get('end_beat') is not None and not run.get('reset'):
+            end = filterbank_input(sizes, run, run['spectra'] - 1) + frame
+        else:
+            end = None
+        own = [item for item in items if item['segment'] == index]
+        channels = (sizes.channels >> segment['c'])
+        values = np.stack([item['values'] for item in own]) if own else \
+            np.zeros((0, channels), dtype=np.int64)
+        closes = [filterbank_input(sizes, run, item['end_spectrum']) + frame - 1 for item in own]
+        out.append(search.process(search.Run(
+            sizes.points, segment, segment['cfg'], run.get('curve', {}), run.get('curve_count', 0),
+            restart, end, segment['A'], values, closes, run.get('reset_cycle'))))
+    return out
+
+
 def simulate(sizes, plan, pins):
-    """Runs every run of the plan through the chain; returns the two record streams."""
+    """Runs every run of the plan through the chain; returns the two record streams.
+    stats['search'] holds the search runs."""
     stats = {'spectra': 0, 'zero_filled_beats': 0, 'overrange_samples': 0,
-             'saturation_spectra': 0, 'overflow_spectra': 0}
+             'saturation_spectra': 0, 'overflow_spectra': 0, 'search': []}
     sk = backend.SkIntegrator(sizes.channels)
     fb = backend.Filterbank(sizes.channels)
     streams = [[], []]
@@ -70,7 +105,7 @@ def simulate(sizes, plan, pins):
         fb.offset_table[:] = 0
         for index, word in run['fb_table'].items():
             fb.set_entry(index, word)
-        sk.records, fb.records = [], []
+        sk.records, fb.records, fb.segments = [], [], []
         last_count = None
         for spectrum in datapath.run_front(sizes, pins, run, run['coefficients'],
                                            plan.time_base, stats):
@@ -83,6 +118,7 @@ def simulate(sizes, plan, pins):
         # a run cut off by a reset or by the end of the case sends no stop pulse
         sk.end_segment(stopped=run.get('end_beat') is not None and not run.get('reset'))
         fb.end_segment()
+        stats['search'] += search_runs(sizes, run, fb.segments, fb.records)
         latency = sk_latency(sizes)
         frame = sizes.frame_cycles
         for ring, items in ((0, sk.records), (1, fb.records)):
@@ -194,8 +230,64 @@ def judge_before_reset(plan, streams, host, halts, latency, reset_at):
     return records, stats
 
 
+def fill_search_reads(plan, results):
+    """Fills in, in access order, the reads of the search registers and the search
+    bits of the IRQ_STATUS reads that the model fills in, and checks the values a
+    case gives. Returns the registers, whose queue is left as the reads leave it."""
+    registers = search.Registers(results, [cycle for cycle, _ in plan.resets], plan.irq_clears,
+                                 plan.stats_clears)
+    irq_reads = dict(plan.irq_reads)
+    for index, (access, entry) in enumerate(zip(plan.access, plan.timeline)):
+        if entry[1] != 'R':
+            continue
+        if index in irq_reads:
+            bits = (search.IRQ_SEARCH_REFUSED | search.IRQ_CANDIDATE) & irq_reads[index]
+            value = registers.irq(access) & bits
+            plan.timeline[index] = tuple(entry[:3]) + (entry[3] | value, entry[4] | bits) \
+                + tuple(entry[5:])
+            continue
+        name = regs.name_of(entry[2])
+        if name not in regs.SEARCH_READS:
+            continue
+        value = registers.read(access, name)
+        expected = entry[3]
+        if isinstance(expected, tuple):
+            if len(expected) > 2 and expected[2] == 'queue':
+                registers.levels[expected[3]] = value
+            plan.timeline[index] = tuple(entry[:3]) + (value,) + tuple(entry[4:])
+        elif (value ^ expected) & entry[4]:
+            raise ValueError('read of %s in cycle %d expects 0x%X, the model gives 0x%X'
+                             % (name, access, expected & entry[4], value & entry[4]))
+    return registers
+
+
+def uses_search(plan, results):
+    """A case that enables the search or reads the queue, whose expected counters
+    then include STAT_CANDIDATES_DROPPED."""
+    names = set(regs.SEARCH_READS) - {'SEARCH_STATUS'}
+    return any(r.settings['enable'] for r in results) \
+        or any(regs.name_of(entry[2]) in names for entry in plan.timeline)
+
+
 def run_case(case):
+    """Plans and runs a case. A queue readout without a given size reads as many
+    entries as its level read finds, so the case is run again until every such
+    readout keeps its size."""
     sizes = Sizes(case['log2_points'])
+    readouts = control.queue_readouts(case)
+    case = dict(case, queue_counts=dict(case.get('queue_counts', {})))
+    for _ in range(8):
+        result = _run_case(case, sizes)
+        levels = result.search_registers.levels
+        found = {name: levels.get(name, 0) for name, entries in readouts.items()
+                 if entries is None}
+        if all(case['queue_counts'].get(name, 0) == level for name, level in found.items()):
+            return result
+        case['queue_counts'].update(found)
+    raise ValueError('queue readouts do not settle: %s' % case['queue_counts'])
+
+
+def _run_case(case, sizes):
     plan = control.plan(case, sizes)
     cycles = plan.cycles
     description = resolve_adc(case['adc'], plan, sizes)
@@ -211,6 +303,9 @@ def run_case(case):
         case['histogram_reads'] = []
         plan = control.plan(case, sizes)
         streams, stats = simulate(sizes, plan, (x, y, valid))
+    registers = fill_search_reads(plan, stats['search'])
+    if uses_search(plan, stats['search']):
+        stats['candidates_dropped'] = registers.finish(cycles)
     host = dict(case['host'])
     if host['tail_policy'].startswith('hold_until_cycle'):
         host['tail_policy'] = 'hold_until_cycle %d' % (int(host['tail_policy'].split()[1])
@@ -256,6 +351,8 @@ def run_case(case):
     result.pps = plan.pps
     result.resets = [(cycle + plan.offset, length) for cycle, length in case['resets']]
     result.plan = plan
+    result.search = stats['search']
+    result.search_registers = registers
     result.cycles = cycles
     result.adc_x, result.adc_y, result.adc_valid = x, y, valid
     return result

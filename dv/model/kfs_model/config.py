@@ -23,6 +23,14 @@ DEFAULTS = {
     'source_tone_step': 0,
     'source_tone_amplitude': 0,
     'source_noise_amplitude': 0,
+    'search_enable': 0,
+    'search_widths': 8,
+    'search_shift': 8,
+    'search_groups': 4,
+    'search_hold': 8,
+    'search_k0': 0,
+    'search_dk': 16,
+    'search_threshold': 0x0800,
 }
 
 

@@ -257,10 +257,40 @@ def build_checker(scheduled, pins, resets, end):
     return pps.PpsChecker(pins, settings, resets, end)
 
 
-def resolve(case, entries, sizes, pins, resets, end, idles, polls):
+def queue_readouts(case):
+    """Entries of every queue readout of a case by name, None where the model sizes
+    the readout to the level it finds."""
+    out = {}
+    for item in case['timeline']:
+        if item[0] == 'queue':
+            out[item[1]] = item[3]
+        elif item[0] in ('at_spectrum', 'after_poll') and item[-3] == 'queue':
+            out[item[-1]['name']] = item[-1]['entries']
+    return out
+
+
+def queue_count(case, name, entries):
+    if entries is not None:
+        return entries
+    return case.get('queue_counts', {}).get(name, 0)
+
+
+def timed_entries(case, cycle, what, args, fields):
+    if what == 'queue':
+        return regs.queue_reads(cycle, fields['name'],
+                                queue_count(case, fields['name'], fields['entries']))
+    return regs.entries_for(cycle, what, args, fields)
+
+
+def resolve(case, entries, sizes, pins, resets, end, idles, polls, offset=0):
     """Places at_spectrum entries from the start beats of the runs, and the reads of
     each poll, as many as polls gives for it (POLL_READS while unknown)."""
     frame = sizes.frame_cycles
+    # queue readouts at a cycle, sized by the case or by the level the model finds
+    entries = sorted(entries + [read for item in case['timeline'] if item[0] == 'queue'
+                                for read in regs.queue_reads(item[2] + offset, item[1],
+                                                             queue_count(case, item[1], item[3]))],
+                     key=lambda e: e[0])
     extra = []
     for _ in range(4):
         merged = sorted(entries + extra, key=lambda e: e[0])
@@ -286,12 +316,13 @@ def resolve(case, entries, sizes, pins, resets, end, idles, polls):
             run = fields.get('run', 0)
             if run >= len(starts):
                 continue
-            new += regs.entries_for(starts[run] + spectrum * frame + offset, what, args, fields)
+            new += timed_entries(case, starts[run] + spectrum * frame + offset, what, args,
+                                 fields)
         # entries after a poll wait until its length is known
         for item in case['timeline']:
             if item[0] == 'after_poll' and item[1] in last_reads:
                 _, name, offset, what, args, fields = item
-                new += regs.entries_for(last_reads[name] + offset, what, args, fields)
+                new += timed_entries(case, last_reads[name] + offset, what, args, fields)
         if new == extra:
             break
         extra = new
@@ -371,7 +402,7 @@ def _plan(case, sizes, idles, polls):
     # the checker runs past the end, so decisions just after it are seen too
     horizon = cycles + 4 * pps_period(sizes)
     entries = resolve(case, sorted(setup + body, key=lambda e: e[0]), sizes, pins, resets,
-                      horizon, idles, polls)
+                      horizon, idles, polls, offset)
     scheduled = schedule(entries)
     checker = build_checker(scheduled, pins, resets, horizon)
 
@@ -396,7 +427,8 @@ def _plan(case, sizes, idles, polls):
     live = dict(regs.RESET_LIVE)
     windows = Windows(sizes.points)
     state = {'commit_spectrum': 0, 'config_count': 0, 'commit': None, 'running': None,
-             'waiting': None}
+             'waiting': None, 'curve_count': 0}
+    result.irq_reads = []   # IRQ_STATUS reads that the model fills in: timeline index, mask
     late_changes = [(0, False)]   # STATUS.LATE_ARM from the cycle given
 
     def close(run, last):
@@ -418,6 +450,8 @@ def _plan(case, sizes, idles, polls):
             'start_access': access,
             'coefficients': _coefficients(windows.ram['pfb'], sizes),
             'fb_table': dict(windows.ram['fb']),
+            'curve': dict(windows.ram['curve']),
+            'curve_count': state['curve_count'],
             'overrange_level': live['overrange_level'],
             'after_reset': bool(result.resets) and any(cycle < access for cycle, _ in resets)}
         commit = open_commit()
@@ -604,6 +638,8 @@ def _plan(case, sizes, idles, polls):
         """Expected value and mask of a read in access cycle access."""
         if field == 'reg:CONFIG_COUNT':
             return config_count_read(access), 0xFFFFFFFF
+        if field == 'reg:SEARCH_CURVE_COUNT':
+            return state['curve_count'], 0xFFFFFFFF
         if field.startswith('reg:'):
             name = field[4:]
             if name == 'COMMIT_SPECTRUM_LO':
@@ -706,6 +742,21 @@ def _plan(case, sizes, idles, polls):
                              % (name, access, expected & mask, value & mask))
         return entry
 
+    def stopped_idle(access):
+        """STATUS bits 0 to 4 all clear in an access cycle: no run active, no start
+        waiting, the ingress idle and CHAIN_BUSY low."""
+        waiting = state['waiting']
+        if waiting is not None and 'held' in waiting and access >= waiting['beat'] - 1:
+            raise Unsure('access in cycle %d meets the start of a held START, where '
+                         'START_PENDING is left open' % access)
+        if waiting is not None:
+            return False
+        if any(active(run, access) for run in all_runs()):
+            return False
+        running = state['running']
+        return running is None or (running.get('end_beat') is not None
+                                   and access >= running['idle'])
+
     def refusal(access, entry, decoded):
         """PSLVERR that the model gives a write, or None where the case decides it."""
         kinds = [item[0] for item in decoded]
@@ -723,6 +774,9 @@ def _plan(case, sizes, idles, polls):
             return False
         if 'table_data' in kinds and windows.refuses(decoded[0][1], True):
             return True
+        if 'curve_count' in kinds or ('table_data' in kinds and decoded[0][1] == 'curve'):
+            # the curve and its count change only while the chain is stopped and idle
+            return strobe or not stopped_idle(access)
         if regs.name_of(entry[2]) == 'CONTROL':
             # one command per write, and a refused write drops its STATS_CLEAR too
             if bin(entry[3] & 0xF).count('1') > 1:
@@ -769,7 +823,7 @@ def _plan(case, sizes, idles, polls):
                 commit.reset = cycle
             late_changes.append((cycle, False))
             state.update(running=None, waiting=None, commit=None, commit_spectrum=0,
-                         config_count=0)
+                         config_count=0, curve_count=0)
             shadow = dict(regs.RESET_CFG)
             live = dict(regs.RESET_LIVE)
             windows.reset()
@@ -778,7 +832,13 @@ def _plan(case, sizes, idles, polls):
         if entry[1] == 'R' and regs.table_of(entry[2]) is not None:
             timeline.append(table_read(access, entry))
             continue
+        if entry[1] == 'R' and isinstance(entry[3], tuple) and entry[3][1].startswith('search:'):
+            # filled in once the search has run
+            timeline.append(entry)
+            continue
         if entry[1] == 'R' and isinstance(entry[3], tuple):
+            if entry[3][1] == 'irq':
+                result.irq_reads.append((len(timeline), entry[4]))
             value, mask = model_read(access, entry[3][1])
             if len(entry[3]) > 2:
                 name, bit = entry[3][2:]
@@ -823,6 +883,8 @@ def _plan(case, sizes, idles, polls):
                         (access, live['histogram_cycles']))
             elif kind == 'table_index':
                 windows.set_index(payload[0], payload[1])
+            elif kind == 'curve_count':
+                state['curve_count'] = payload[0]
             elif kind == 'table_data':
                 table_running_check(access, payload[0], True)
                 windows.write(payload[0], payload[1])
@@ -957,6 +1019,9 @@ def _plan(case, sizes, idles, polls):
 
     result.pps = pins
     result.timeline = timeline
+    result.access = [access for access, _ in scheduled]
+    if len(result.access) != len(timeline):
+        raise ValueError('timeline and schedule differ in length')
     result.cycles = cycles
     result.time_base = checker
     result.expected_stats = _stats
@@ -1000,6 +1065,8 @@ def _stats(result, stats, records, errors):
            'STAT_PPS_MISSING': checker.count_events(checker.missing, after, result.cycles),
            'STAT_PPS_DOUBLED': checker.count_events(checker.doubled, after, result.cycles),
            'STAT_AXI_ERRORS': errors}
+    if stats.get('candidates_dropped') is not None:
+        out['STAT_CANDIDATES_DROPPED'] = stats['candidates_dropped']
     for ring in (0, 1):
         # the counters restart at the last reset, so records listed from before it are left out
         counted = [r for r in records[ring] if not r.get('before_reset')]

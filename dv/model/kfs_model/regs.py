@@ -31,6 +31,10 @@ REGISTERS = {
     'DIODE_ON': 0x012C,
     'SOURCE_CONTROL': 0x0130,
     'SOURCE_TONE_STEP': 0x0134,
+    'SEARCH_CONTROL': 0x0138,
+    'SEARCH_K0': 0x013C,
+    'SEARCH_DK': 0x0140,
+    'SEARCH_THRESHOLD': 0x0144,
     'INGRESS_CONTROL': 0x0200,
     'HISTOGRAM_CYCLES': 0x0204,
     'HISTOGRAM_CONTROL': 0x0208,
@@ -47,6 +51,15 @@ REGISTERS = {
     'FB_GAIN_DATA': 0x060C,
     'HISTOGRAM_INDEX': 0x0610,
     'HISTOGRAM_DATA': 0x0614,
+    'SEARCH_CURVE_INDEX': 0x0618,
+    'SEARCH_CURVE_DATA': 0x061C,
+    'SEARCH_STATUS': 0x0700,
+    'SEARCH_CURVE_COUNT': 0x0704,
+    'CANDIDATE_LEVEL': 0x0708,
+    'CANDIDATE_DATA0': 0x0710,
+    'CANDIDATE_DATA1': 0x0714,
+    'CANDIDATE_DATA2': 0x0718,
+    'CANDIDATE_DATA3': 0x071C,
 }
 
 RING_OFFSETS = ['CONTROL', 'BASE_LO', 'BASE_HI', 'SIZE', 'TAIL', 'HEAD', 'IRQ_COUNT',
@@ -58,7 +71,8 @@ for _ring, _base in ((0, 0x0300), (1, 0x0340)):
 STATISTICS = ['STAT_SPECTRA', 'STAT_PUBLISHED0', 'STAT_PUBLISHED1', 'STAT_DROPPED0',
               'STAT_DROPPED1', 'STAT_AXI_ERRORS', 'STAT_ZERO_FILLED', 'STAT_OVERRANGE',
               'STAT_PATTERN_ERRORS', 'STAT_PPS_MISSING', 'STAT_PPS_DOUBLED',
-              'STAT_FFT_OVERFLOW', 'STAT_SATURATION', 'STAT_FLAGGED']
+              'STAT_FFT_OVERFLOW', 'STAT_SATURATION', 'STAT_FLAGGED',
+              'STAT_CANDIDATES_DROPPED']
 for _index, _name in enumerate(STATISTICS):
     REGISTERS[_name] = 0x0400 + 4 * _index
 
@@ -84,6 +98,14 @@ SHADOW_FIELDS = {
     'source_tone_amplitude': ('SOURCE_CONTROL', 8, 8),
     'source_noise_amplitude': ('SOURCE_CONTROL', 16, 8),
     'source_tone_step': ('SOURCE_TONE_STEP', 0, 32),
+    'search_enable': ('SEARCH_CONTROL', 0, 1),
+    'search_widths': ('SEARCH_CONTROL', 4, 4),
+    'search_shift': ('SEARCH_CONTROL', 8, 4),
+    'search_groups': ('SEARCH_CONTROL', 16, 5),
+    'search_hold': ('SEARCH_CONTROL', 24, 8),
+    'search_k0': ('SEARCH_K0', 0, 24),
+    'search_dk': ('SEARCH_DK', 0, 16),
+    'search_threshold': ('SEARCH_THRESHOLD', 0, 16),
 }
 
 LIVE_FIELDS = {
@@ -101,8 +123,13 @@ STATUS_LATE_ARM = STATUS_BITS['LATE_ARM']
 IRQ_LATE_ARM = 1 << 3
 
 TABLES = {'pfb': ('PFB_COEF_INDEX', 'PFB_COEF_DATA'), 'fb': ('FB_GAIN_INDEX', 'FB_GAIN_DATA'),
-          'histogram': ('HISTOGRAM_INDEX', 'HISTOGRAM_DATA')}
+          'histogram': ('HISTOGRAM_INDEX', 'HISTOGRAM_DATA'),
+          'curve': ('SEARCH_CURVE_INDEX', 'SEARCH_CURVE_DATA')}
 TABLE_INDEX_MASK = 0xFFFFF
+CURVE_COUNT_MASK = 0x1FFF
+# registers whose reads the model fills in after the run, from the search
+SEARCH_READS = ('SEARCH_STATUS', 'CANDIDATE_LEVEL', 'CANDIDATE_DATA0', 'CANDIDATE_DATA1',
+                'CANDIDATE_DATA2', 'CANDIDATE_DATA3', 'STAT_CANDIDATES_DROPPED')
 
 RESET_CFG = dict(config.DEFAULTS)
 RESET_LIVE = {'align_check_enable': 0, 'overrange_level': 127, 'histogram_cycles': 65536}
@@ -142,6 +169,8 @@ def model_field(name_or_addr):
         return 'status'
     if name == 'IRQ_STATUS':
         return 'irq'
+    if name in SEARCH_READS:
+        return 'search:' + name
     return 'reg:' + name
 
 
@@ -235,8 +264,9 @@ def table_of(addr):
 
 
 def table_entries(table, points):
-    """Entries of a table window: 2N coefficients, N/2 gains, 512 histogram bins."""
-    return {'pfb': 2 * points, 'fb': points // 2, 'histogram': 512}[table]
+    """Entries of a table window: 2N coefficients, N/2 gains, 512 histogram bins,
+    N/32 delay curve entries."""
+    return {'pfb': 2 * points, 'fb': points // 2, 'histogram': 512, 'curve': points // 32}[table]
 
 
 def histogram_reads(cycle, counts):
@@ -246,6 +276,26 @@ def histogram_reads(cycle, counts):
         for value in counts[pol]:
             entries.append((cycle, 'R', REGISTERS['HISTOGRAM_DATA'], int(value), 0xFFFFFFFF))
     return entries
+
+
+def curve_load(values, first=0):
+    """Index write and data writes that load delay curve entries from first on."""
+    return [(REGISTERS['SEARCH_CURVE_INDEX'], first)] + \
+        [(REGISTERS['SEARCH_CURVE_DATA'], int(value) & 0xFFFF) for value in values]
+
+
+def queue_reads(cycle, name, entries):
+    """CANDIDATE_LEVEL and then words 0 to 3 of some entries, all filled in by the
+    model. The level read carries the readout's name, so the model can size a
+    readout to the level it finds."""
+    out = [(cycle, 'R', REGISTERS['CANDIDATE_LEVEL'],
+            ('model', 'search:CANDIDATE_LEVEL', 'queue', name), 0xFFFFFFFF)]
+    for _ in range(entries):
+        for word in range(4):
+            register = 'CANDIDATE_DATA%d' % word
+            out.append((cycle, 'R', REGISTERS[register], ('model', 'search:' + register),
+                        0xFFFFFFFF))
+    return out
 
 
 def access_flags(error=False, strobe=None):
@@ -262,7 +312,7 @@ def is_start(addr, data):
 
 def access_wait(entry):
     if entry[2] in (REGISTERS['PFB_COEF_DATA'], REGISTERS['FB_GAIN_DATA'],
-                    REGISTERS['HISTOGRAM_DATA']):
+                    REGISTERS['HISTOGRAM_DATA'], REGISTERS['SEARCH_CURVE_DATA']):
         return TABLE_WAIT
     return 0
 
@@ -311,6 +361,8 @@ def decode(addr, data):
         return [('pps_period', data)]
     if name == 'PPS_TOLERANCE':
         return [('pps_tolerance', data & 0xFFFF)]
+    if name == 'SEARCH_CURVE_COUNT':
+        return [('curve_count', data & CURVE_COUNT_MASK)]
     for table, (index_register, data_register) in TABLES.items():
         if name == index_register:
             return [('table_index', table, data & TABLE_INDEX_MASK)]

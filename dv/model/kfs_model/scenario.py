@@ -40,6 +40,7 @@ class Scenario:
         self.fb_entries = {}
         self.histogram_reads = []
         self.testbench = {}
+        self.queue_readouts = 0
 
     # SIZE AND SEED
     def size(self, log2_points):
@@ -146,6 +147,36 @@ class Scenario:
             f = offset(index) if callable(offset) else offset
             self.fb_entries[index] = (g & 0x7FFF) | ((f & 0xFF) << 16)
 
+    def search_curve(self, cycle, values, count=None, first=0, error=False):
+        """Loads delay curve entries from index first on through the SEARCH_CURVE
+        window and then writes SEARCH_CURVE_COUNT (len(values) unless given; False
+        writes none). Both are accepted only while the chain is stopped and idle,
+        and the model gives PSLVERR otherwise; error=True states that the case
+        expects it. Returns a cycle by which the writes have ended, from the
+        model's estimate of a table access."""
+        flags = regs.access_flags(error)
+        for addr, data in regs.curve_load(values, first):
+            extra = flags if addr == regs.REGISTERS['SEARCH_CURVE_DATA'] else ()
+            self.timeline.append((cycle, 'W', addr, data) + extra)
+        if count is not False:
+            self.search_curve_count(cycle, len(values) if count is None else count, error)
+        return cycle + (len(values) + 2) * (regs.TABLE_WAIT + 2)
+
+    def search_curve_count(self, cycle, count, error=False):
+        self.write(cycle, 'SEARCH_CURVE_COUNT', count, error=error)
+
+    def read_queue(self, cycle, entries=None):
+        """Reads CANDIDATE_LEVEL and then words 0 to 3 of some entries of the
+        candidate queue, back to back from cycle; the last word of each pops it.
+        With entries=None the model reads as many entries as the level it finds,
+        as the host rule of the interface note asks. More entries than the level
+        read the empty queue, which is a test of its own."""
+        self.timeline.append(('queue', self._queue_name(), cycle, entries))
+
+    def _queue_name(self):
+        self.queue_readouts += 1
+        return 'queue%d' % self.queue_readouts
+
     def start(self, cycle):
         for addr, data in regs.start_writes():
             self.timeline.append((cycle, 'W', addr, data))
@@ -172,7 +203,8 @@ class Scenario:
     def at_spectrum(self, spectrum, offset, kind, *args, **fields):
         """Timeline entry placed offset cycles after the pin beat of sample 0 of a
         spectrum of run fields['run'] (default the first run). kind is 'W', 'R',
-        'stop', 'pps_read', 'arm' (args: spectrum A) or 'configure'. 'W' and 'R' take the
+        'stop', 'pps_read', 'arm' (args: spectrum A), 'configure' or 'queue' (a queue
+        readout as read_queue, with its entries field). 'W' and 'R' take the
         fields of write and read, and error=True expects PSLVERR."""
         args, fields = self._timed(kind, args, fields)
         self.timeline.append(('at_spectrum', spectrum, offset, kind, args, fields))
@@ -194,6 +226,9 @@ class Scenario:
         self.timeline.append(('after_poll', name, offset, kind, args, fields))
 
     def _timed(self, kind, args, fields):
+        if kind == 'queue':
+            return (), {'run': fields.get('run', 0), 'name': self._queue_name(),
+                        'entries': fields.get('entries')}
         if kind in ('W', 'R'):
             fields = dict(fields)
             flags = regs.access_flags(fields.pop('error', False), fields.pop('strobe', None))

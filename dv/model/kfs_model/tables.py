@@ -4,12 +4,13 @@ PFB_ROW_SLOTS = 16
 
 
 class Windows:
-    """The three table windows as the host sees them: index registers, the PFB
-    coefficient RAM behind its staging register, and the gain table."""
+    """The four table windows as the host sees them: index registers, the PFB
+    coefficient RAM behind its staging register, the gain table and the delay
+    curve."""
 
     def __init__(self, points):
         self.points = points
-        self.ram = {'pfb': {}, 'fb': {}}
+        self.ram = {'pfb': {}, 'fb': {}, 'curve': {}}
         self.reset()
 
     def reset(self):
@@ -33,6 +34,8 @@ class Windows:
             self._stage(n, word & 0x3FFFF)
         elif table == 'fb':
             self.ram['fb'][n] = word & 0x00FF7FFF
+        elif table == 'curve':
+            self.ram['curve'][n] = word & 0xFFFF
         self._advance(table)
 
     def read(self, table):
@@ -44,8 +47,8 @@ class Windows:
             stored = self.ram['pfb'].get(n)
             if stored is not None:
                 value = (stored - (1 << 18) if stored >> 17 else stored) & 0xFFFFFFFF
-        elif table == 'fb':
-            value = self.ram['fb'].get(n)
+        elif table in ('fb', 'curve'):
+            value = self.ram[table].get(n)
         self._advance(table)
         return value
 
