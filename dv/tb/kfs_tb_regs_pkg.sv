@@ -34,6 +34,18 @@ package kfs_tb_regs_pkg;
     return ring_register(0, RING_BASE_LO);
   endfunction
 
+  // TRANSIENT SEARCH
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_CONTROL = 16'h0138;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_K0 = 16'h013C;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_DK = 16'h0140;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_THRESHOLD = 16'h0144;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_CURVE_INDEX = 16'h0618;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_CURVE_DATA = 16'h061C;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_STATUS = 16'h0700;
+  localparam logic [APB_ADDR_W-1:0] REG_SEARCH_CURVE_COUNT = 16'h0704;
+  localparam logic [APB_ADDR_W-1:0] REG_CANDIDATE_LEVEL = 16'h0708;
+  localparam logic [APB_ADDR_W-1:0] REG_CANDIDATE_DATA0 = 16'h0710;  // words 1 to 3 follow, word 3 pops
+
   // STATISTICS COUNTERS
   // Both the register names and the model's counter names are accepted.
   function automatic bit stat_address(string name, output logic [APB_ADDR_W-1:0] address);
@@ -53,6 +65,7 @@ package kfs_tb_regs_pkg;
       "stat_fft_overflow", "fft_overflow", "fft_overflow_cycles": address = 16'h042C;
       "stat_saturation", "saturation", "saturation_spectra":      address = 16'h0430;
       "stat_flagged", "flagged", "flagged_channels":              address = 16'h0434;
+      "stat_candidates_dropped", "candidates_dropped":            address = 16'h0438;
       default:                                                    return 0;
     endcase
     return 1;

@@ -57,7 +57,20 @@ module kfs_ctrl
     input logic           [         RINGS-1:0]       dma_ctrl_dropped_event,
     input logic                                      dma_ctrl_axi_error_event,
     input logic                                      dma_ctrl_axi_halted,
-    input logic                                      chain_busy
+    input logic                                      chain_busy,
+
+    // Transient search
+    output logic                      ctrl_dedisp_stopped,
+    output logic               [12:0] ctrl_dedisp_curve_count,
+    output logic                      ctrl_dedisp_pop,
+    input  kfs_table_rsp_t            dedisp_ctrl_table_rsp,
+    input  kfs_search_entry_t         dedisp_ctrl_head,
+    input  logic               [ 6:0] dedisp_ctrl_level,
+    input  logic                      dedisp_ctrl_candidate_event,
+    input  logic                      dedisp_ctrl_dropped_event,
+    input  logic                      dedisp_ctrl_refused_event,
+    input  logic                      dedisp_ctrl_searching,
+    input  kfs_search_reason_e        dedisp_ctrl_reason
 );
 
   // ADDRESS MAP
@@ -86,6 +99,10 @@ module kfs_ctrl
   localparam logic [APB_ADDR_W-1:0] ADDR_DIODE_ON = 16'h012C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_CONTROL = 16'h0130;
   localparam logic [APB_ADDR_W-1:0] ADDR_SOURCE_TONE_STEP = 16'h0134;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEARCH_CONTROL = 16'h0138;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEARCH_K0 = 16'h013C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEARCH_DK = 16'h0140;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEARCH_THRESHOLD = 16'h0144;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_INGRESS_CONTROL = 16'h0200;
   localparam logic [APB_ADDR_W-1:0] ADDR_HISTOGRAM_CYCLES = 16'h0204;
@@ -113,10 +130,19 @@ module kfs_ctrl
 
   localparam logic [APB_ADDR_W-1:0] ADDR_TABLE_BASE = 16'h0600;  // index, data per window
 
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEARCH_STATUS = 16'h0700;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SEARCH_CURVE_COUNT = 16'h0704;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CANDIDATE_LEVEL = 16'h0708;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CANDIDATE_DATA0 = 16'h0710;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CANDIDATE_DATA1 = 16'h0714;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CANDIDATE_DATA2 = 16'h0718;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CANDIDATE_DATA3 = 16'h071C;
+
   // IDENTIFICATION AND DEFAULTS
   localparam logic [31:0] ID_VALUE = 32'h4B46_0100;
-  localparam int unsigned STAT_COUNTERS = 14;
-  localparam int unsigned IRQ_W = 10;
+  localparam int unsigned STAT_COUNTERS = 15;
+  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned TABLE_WINDOWS = 4;
   localparam int unsigned TABLE_TIMEOUT = 64;  // request cycles before a table access fails
 
   localparam int unsigned IRQ_RING0 = 0;
@@ -129,6 +155,8 @@ module kfs_ctrl
   localparam int unsigned IRQ_AXI_ERROR = 7;
   localparam int unsigned IRQ_RECORD_DROPPED = 8;
   localparam int unsigned IRQ_FFT_OVERFLOW = 9;
+  localparam int unsigned IRQ_SEARCH_REFUSED = 10;
+  localparam int unsigned IRQ_CANDIDATE = 11;
 
   localparam int unsigned COMMAND_START = 0;
   localparam int unsigned COMMAND_START_PPS = 1;
@@ -158,7 +186,15 @@ module kfs_ctrl
       source_enable: 1'b0,
       source_tone_step: 32'd0,
       source_tone_amplitude: 8'd0,
-      source_noise_amplitude: 8'd0
+      source_noise_amplitude: 8'd0,
+      search_enable: 1'b0,
+      search_widths: 4'd8,
+      search_shift: 4'd8,
+      search_groups: 5'd4,
+      search_hold: 8'd8,
+      search_k0: 24'd0,
+      search_dk: 16'd16,
+      search_threshold: 16'h0800
   };
 
   localparam kfs_ring_cfg_t RING_DEFAULT = '{
@@ -197,7 +233,10 @@ module kfs_ctrl
   logic              [FFT_STAGES_MAX-1:0]                    fft_overflow_q;
   logic              [              31:0]                    pps_period_q;
   logic              [              15:0]                    pps_tolerance_q;
-  logic              [               2:0][TABLE_INDEX_W-1:0] table_index_q;
+  logic              [ TABLE_WINDOWS-1:0][TABLE_INDEX_W-1:0] table_index_q;
+  logic              [              12:0]                    curve_count_q;
+  logic                                                      stopped_idle;
+  logic                                                      stopped_idle_q;
 
   logic                                                      run_active;
   logic                                                      start_pending;
@@ -257,6 +296,8 @@ module kfs_ctrl
     logic       irq_status_hit;
     logic       fft_overflow_hit;
     logic       pps_period_hit;
+    logic       curve_count_hit;
+    logic       candidate_pop_hit;
     logic [3:0] command;
     logic       command_several;
   } kfs_ctrl_decode_t;
@@ -282,7 +323,7 @@ module kfs_ctrl
   assign setup_ring_offset = {1'b0, setup_address[4:2]};
   assign setup_stat_hit = (setup_address[15:6] == ADDR_STAT_BASE[15:6])
                         && (setup_address[5:2] < STAT_COUNTERS[3:0]);
-  assign setup_table_hit = (setup_address[15:5] == ADDR_TABLE_BASE[15:5]) && (setup_address[4:3] != 2'd3);
+  assign setup_table_hit = (setup_address[15:5] == ADDR_TABLE_BASE[15:5]);
   assign setup_strobe_error = apb_pwrite & (apb_pstrb != 4'hF);
 
   always_comb begin
@@ -309,7 +350,8 @@ module kfs_ctrl
 
         ADDR_FFT_SHIFT, ADDR_STOKES_SHIFT, ADDR_SK_M, ADDR_SK_S2_SHIFT, ADDR_SK_T_LO, ADDR_SK_T_HI,
         ADDR_INTEG_LENGTH, ADDR_FB_CONTROL, ADDR_FB_TIME_SUM, ADDR_DIODE_CONTROL, ADDR_DIODE_PERIOD,
-        ADDR_DIODE_ON, ADDR_SOURCE_CONTROL, ADDR_SOURCE_TONE_STEP:
+        ADDR_DIODE_ON, ADDR_SOURCE_CONTROL, ADDR_SOURCE_TONE_STEP, ADDR_SEARCH_CONTROL,
+        ADDR_SEARCH_K0, ADDR_SEARCH_DK, ADDR_SEARCH_THRESHOLD:
         shadow_hit = 1'b1;
 
         ADDR_INGRESS_CONTROL, ADDR_HISTOGRAM_CYCLES, ADDR_HISTOGRAM_CONTROL: ;
@@ -323,6 +365,11 @@ module kfs_ctrl
         ADDR_PPS_COUNT: begin
           read_only = 1'b1;
         end
+
+        ADDR_SEARCH_CURVE_COUNT: ;
+        ADDR_SEARCH_STATUS, ADDR_CANDIDATE_LEVEL, ADDR_CANDIDATE_DATA0, ADDR_CANDIDATE_DATA1,
+        ADDR_CANDIDATE_DATA2, ADDR_CANDIDATE_DATA3:
+        read_only = 1'b1;
         default: mapped = 1'b0;
       endcase
     end
@@ -344,6 +391,8 @@ module kfs_ctrl
     decode_d.irq_status_hit = (setup_address == ADDR_IRQ_STATUS);
     decode_d.fft_overflow_hit = (setup_address == ADDR_FFT_OVERFLOW);
     decode_d.pps_period_hit = (setup_address == ADDR_PPS_PERIOD);
+    decode_d.curve_count_hit = (setup_address == ADDR_SEARCH_CURVE_COUNT);
+    decode_d.candidate_pop_hit = (setup_address == ADDR_CANDIDATE_DATA3) & ~apb_pwrite;
     decode_d.command = apb_pwdata[3:0];
     decode_d.command_several = (apb_pwdata[3:0] & (apb_pwdata[3:0] - 4'd1)) != 4'd0;
   end
@@ -374,9 +423,10 @@ module kfs_ctrl
 
   always_comb begin
     unique case (table_window)
-      2'd0:    table_id = TABLE_PFB_COEF;
-      2'd1:    table_id = TABLE_FB_GAIN;
-      default: table_id = TABLE_HISTOGRAM;
+      2'd0: table_id = TABLE_PFB_COEF;
+      2'd1: table_id = TABLE_FB_GAIN;
+      2'd2: table_id = TABLE_HISTOGRAM;
+      2'd3: table_id = TABLE_SEARCH_CURVE;
     endcase
   end
 
@@ -419,7 +469,7 @@ module kfs_ctrl
     end else if (decode_q.stat_hit) begin
       read_data = stat_count[stat_select];
     end else if (decode_q.table_hit) begin
-      read_data = {{(32 - TABLE_INDEX_W) {1'b0}}, table_index_q[table_id]};
+      read_data = {{(32 - TABLE_INDEX_W) {1'b0}}, table_index_q[table_window]};
     end else begin
       unique case (address_q)
         ADDR_ID:           read_data = ID_VALUE;
@@ -464,6 +514,20 @@ module kfs_ctrl
           shadow_q.source_enable
         };
         ADDR_SOURCE_TONE_STEP: read_data = shadow_q.source_tone_step;
+        ADDR_SEARCH_CONTROL:
+        read_data = {
+          shadow_q.search_hold,
+          3'd0,
+          shadow_q.search_groups,
+          4'd0,
+          shadow_q.search_shift,
+          shadow_q.search_widths,
+          3'd0,
+          shadow_q.search_enable
+        };
+        ADDR_SEARCH_K0: read_data = {8'd0, shadow_q.search_k0};
+        ADDR_SEARCH_DK: read_data = {16'd0, shadow_q.search_dk};
+        ADDR_SEARCH_THRESHOLD: read_data = {16'd0, shadow_q.search_threshold};
 
         ADDR_INGRESS_CONTROL:
         read_data = {16'd0, live_q.overrange_level, 7'd0, live_q.align_check_enable};
@@ -478,6 +542,26 @@ module kfs_ctrl
         ADDR_PPS_LATCH_OFFSET: read_data = latch_offset;
         ADDR_PPS_LATCH_COUNT: read_data = latch_pps_count;
         ADDR_PPS_COUNT: read_data = read_pps_count;
+
+        ADDR_SEARCH_STATUS:
+        read_data = {
+          25'd0,
+          dedisp_ctrl_reason,
+          2'd0,
+          dedisp_ctrl_reason != SEARCH_ADMITTED,
+          dedisp_ctrl_searching
+        };
+        ADDR_SEARCH_CURVE_COUNT: read_data = {19'd0, curve_count_q};
+        ADDR_CANDIDATE_LEVEL: read_data = {25'd0, dedisp_ctrl_level};
+        ADDR_CANDIDATE_DATA0: read_data = dedisp_ctrl_head.spectrum[31:0];
+        ADDR_CANDIDATE_DATA1:
+        read_data = {
+          dedisp_ctrl_head.merged,
+          dedisp_ctrl_head.trial,
+          dedisp_ctrl_head.spectrum[SPECTRUM_W-1:32]
+        };
+        ADDR_CANDIDATE_DATA2: read_data = dedisp_ctrl_head.score;
+        ADDR_CANDIDATE_DATA3: read_data = {1'b0, dedisp_ctrl_head.width, dedisp_ctrl_head.sigma};
         default: ;
       endcase
     end
@@ -525,6 +609,9 @@ module kfs_ctrl
       if (decode_q.control_hit && control_error) begin
         access_error = 1'b1;
       end
+      if (decode_q.curve_count_hit && !stopped_idle) begin
+        access_error = 1'b1;
+      end
     end
     if (table_path) begin
       access_error = table_error;
@@ -538,9 +625,10 @@ module kfs_ctrl
 
   assign table_request = access & alive_q & table_path;
 
-  // Protection bits carry no meaning for this slave
-  logic unused_pprot;
-  assign unused_pprot = ^apb_pprot;
+  // Protection bits carry no meaning for this slave, and bit 31 of a
+  // candidate entry is reserved and reads 0
+  logic unused_inputs;
+  assign unused_inputs = ^apb_pprot ^ dedisp_ctrl_head.reserved;
 
   // WRITE STROBES
   logic control_write;
@@ -555,6 +643,28 @@ module kfs_ctrl
   assign stop_write      = control_write & command[COMMAND_STOP];
   assign arm_write       = control_write & command[COMMAND_ARM];
   assign stats_clear     = control_write & apb_pwdata[COMMAND_STATS_CLEAR];
+
+  // TRANSIENT SEARCH
+  // Stopped and idle is STATUS bits 0 to 4 all clear. The curve table sees the
+  // registered copy in the first cycle of its request, which is the access
+  // cycle's value.
+  assign stopped_idle    = ~run_busy & ~ingress_ctrl_running & ~chain_busy;
+  assign ctrl_dedisp_pop = access & alive_q & decode_q.candidate_pop_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_idle_q <= 1'b0;
+      curve_count_q  <= '0;
+    end else begin
+      stopped_idle_q <= stopped_idle;
+      if (write_enable && decode_q.curve_count_hit) begin
+        curve_count_q <= apb_pwdata[12:0];
+      end
+    end
+  end
+
+  assign ctrl_dedisp_stopped     = stopped_idle_q;
+  assign ctrl_dedisp_curve_count = curve_count_q;
 
   // SHADOW BANK
   always_comb begin
@@ -587,6 +697,16 @@ module kfs_ctrl
           shadow_d.source_noise_amplitude = apb_pwdata[23:16];
         end
         ADDR_SOURCE_TONE_STEP: shadow_d.source_tone_step = apb_pwdata;
+        ADDR_SEARCH_CONTROL: begin
+          shadow_d.search_enable = apb_pwdata[0];
+          shadow_d.search_widths = apb_pwdata[7:4];
+          shadow_d.search_shift  = apb_pwdata[11:8];
+          shadow_d.search_groups = apb_pwdata[20:16];
+          shadow_d.search_hold   = apb_pwdata[31:24];
+        end
+        ADDR_SEARCH_K0:        shadow_d.search_k0 = apb_pwdata[23:0];
+        ADDR_SEARCH_DK:        shadow_d.search_dk = apb_pwdata[15:0];
+        ADDR_SEARCH_THRESHOLD: shadow_d.search_threshold = apb_pwdata[15:0];
         default:               ;
       endcase
     end
@@ -669,7 +789,7 @@ module kfs_ctrl
     if (!rst_n) begin
       table_index_q <= '0;
     end else begin
-      for (int w = 0; w < 3; w++) begin
+      for (int w = 0; w < TABLE_WINDOWS; w++) begin
         if (write_enable && decode_q.table_hit && !table_data && (table_window == w[1:0])) begin
           table_index_q[w] <= apb_pwdata[TABLE_INDEX_W-1:0];
         end else if (access && table_path && table_done && !table_error && (table_window == w[1:0])) begin
@@ -695,7 +815,8 @@ module kfs_ctrl
       .table_req     (ctrl_units_table_req),
       .ingress_rsp   (ingress_ctrl_table_rsp),
       .pfb_rsp       (pfb_ctrl_table_rsp),
-      .filterbank_rsp(filterbank_ctrl_table_rsp)
+      .filterbank_rsp(filterbank_ctrl_table_rsp),
+      .dedisp_rsp    (dedisp_ctrl_table_rsp)
   );
 
   // RUN AND COMMIT
@@ -779,6 +900,7 @@ module kfs_ctrl
     stat_increment[11] = {4'd0, fft_ctrl_spectrum_overflow};
     stat_increment[12] = {4'd0, stokes_ctrl_saturation_event};
     stat_increment[13] = sk_ctrl_flagged_event;
+    stat_increment[14] = {4'd0, dedisp_ctrl_dropped_event};
   end
 
   kfs_ctrl_stats #(
@@ -810,6 +932,8 @@ module kfs_ctrl
     irq_event[IRQ_AXI_ERROR]      = dma_ctrl_axi_error_event;
     irq_event[IRQ_RECORD_DROPPED] = |dma_ctrl_dropped_event;
     irq_event[IRQ_FFT_OVERFLOW]   = |fft_ctrl_overflow;
+    irq_event[IRQ_SEARCH_REFUSED] = dedisp_ctrl_refused_event;
+    irq_event[IRQ_CANDIDATE]      = dedisp_ctrl_candidate_event;
   end
 
   assign irq_clear = (write_enable && decode_q.irq_status_hit) ? apb_pwdata[IRQ_W-1:0] : '0;

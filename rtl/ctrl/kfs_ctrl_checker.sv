@@ -91,6 +91,10 @@ module kfs_ctrl_checker
   logic                      table_answer_current;  // answer with the tag of the request
   logic                      start_loading;
   logic                      status_start_loading;  // STATUS bit 11 as read
+  logic                      run_busy;
+  logic                      dedisp_stopped;
+  logic                      dedisp_pop;
+  logic [              12:0] curve_count;
 
   assign ingress_running         = kfs_ctrl.ingress_ctrl_running;
   assign chain_idle              = !kfs_ctrl.chain_busy && !kfs_ctrl.ingress_ctrl_running;
@@ -104,6 +108,10 @@ module kfs_ctrl_checker
   assign table_answer_current    = table_answer && (kfs_ctrl.u_table.response.tag == table_req.tag);
   assign start_loading           = kfs_ctrl.start_loading;
   assign status_start_loading    = kfs_ctrl.apb_prdata[11];
+  assign run_busy                = run_active || kfs_ctrl.start_pending || kfs_ctrl.pps_start_armed;
+  assign dedisp_stopped          = kfs_ctrl.ctrl_dedisp_stopped;
+  assign dedisp_pop              = kfs_ctrl.ctrl_dedisp_pop;
+  assign curve_count             = kfs_ctrl.ctrl_dedisp_curve_count;
 
   // DECODE AND TRACKING
   logic                      access;
@@ -127,8 +135,8 @@ module kfs_ctrl_checker
   logic                      start_loaded;
 
   assign access = apb_psel && apb_penable;
-  assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0134) && (apb_paddr[1:0] == 2'b00);
-  assign table_data_address = (apb_paddr[15:5] == 11'h030) && (apb_paddr[4:3] != 2'd3) && apb_paddr[2]
+  assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0144) && (apb_paddr[1:0] == 2'b00);
+  assign table_data_address = (apb_paddr[15:5] == 11'h030) && apb_paddr[2]
                             && !(apb_pwrite && (apb_pstrb != 4'hF));
   assign bank_tracks = !run_active && chain_idle && !start;
   assign cancel = pending_before && !commit_pending && !complete_before;
@@ -328,6 +336,33 @@ module kfs_ctrl_checker
   a_stale_answer_ignored :
   assert property (@(posedge clk) disable iff (!rst_n)
     table_req.valid && table_answer && !table_answer_current && !table_expired |=> !apb_pready);
+
+  // TRANSIENT SEARCH
+  logic stopped_idle;
+  logic curve_count_write;
+  logic candidate_read;
+
+  assign stopped_idle = !run_busy && chain_idle;
+  assign curve_count_write = access && apb_pready && apb_pwrite && (apb_paddr == 16'h0704);
+  assign candidate_read = access && apb_pready && !apb_pwrite && (apb_paddr == 16'h071C);
+
+  a_stopped_is_last_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) released |-> dedisp_stopped == $past(
+      stopped_idle
+  ));
+
+  a_curve_count_refused_unless_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    curve_count_write && !stopped_idle |-> apb_pslverr);
+
+  a_curve_count_changes_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(curve_count_write && !apb_pslverr) |=> $stable(
+      curve_count
+  ));
+
+  a_pop_is_data3_read :
+  assert property (@(posedge clk) disable iff (!rst_n) dedisp_pop == candidate_read);
 
   a_tag_per_access :
   assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && !$past(

@@ -23,7 +23,8 @@ module kfs_ctrl_table
     output kfs_table_req_t table_req,
     input  kfs_table_rsp_t ingress_rsp,
     input  kfs_table_rsp_t pfb_rsp,
-    input  kfs_table_rsp_t filterbank_rsp
+    input  kfs_table_rsp_t filterbank_rsp,
+    input  kfs_table_rsp_t dedisp_rsp
 );
 
   typedef enum logic [1:0] {
@@ -46,10 +47,10 @@ module kfs_ctrl_table
   // RESPONSE SELECT
   always_comb begin
     unique case (request_q.table_id)
-      TABLE_PFB_COEF:  response = pfb_rsp;
-      TABLE_FB_GAIN:   response = filterbank_rsp;
-      TABLE_HISTOGRAM: response = ingress_rsp;
-      default:         response = '0;
+      TABLE_PFB_COEF:     response = pfb_rsp;
+      TABLE_FB_GAIN:      response = filterbank_rsp;
+      TABLE_HISTOGRAM:    response = ingress_rsp;
+      TABLE_SEARCH_CURVE: response = dedisp_rsp;
     endcase
   end
 

@@ -131,6 +131,19 @@ module kfs_top
   logic                                             dma_ctrl_axi_halted;
   logic                                             chain_busy;
 
+  // TRANSIENT SEARCH AND CONTROL
+  logic                                             ctrl_dedisp_stopped;
+  logic                 [               12:0]       ctrl_dedisp_curve_count;
+  logic                                             ctrl_dedisp_pop;
+  kfs_table_rsp_t                                   dedisp_ctrl_table_rsp;
+  kfs_search_entry_t                                dedisp_ctrl_head;
+  logic                 [                6:0]       dedisp_ctrl_level;
+  logic                                             dedisp_ctrl_candidate_event;
+  logic                                             dedisp_ctrl_dropped_event;
+  logic                                             dedisp_ctrl_refused_event;
+  logic                                             dedisp_ctrl_searching;
+  kfs_search_reason_e                               dedisp_ctrl_reason;
+
   // SIGNAL PATH
   kfs_frame_t                                       ingress_pfb_frame;
   kfs_sample_lanes_t                                ingress_pfb_x;
@@ -157,8 +170,12 @@ module kfs_top
   logic                 [     AXI_DATA_W-1:0]       filterbank_dma_data;
   kfs_header_t                                      filterbank_dma_header;
   logic                                             filterbank_busy;
+  kfs_fb_value_t                                    filterbank_dedisp_value;
+  kfs_overlay_req_t                                 dedisp_filterbank_overlay;
+  kfs_overlay_rsp_t                                 filterbank_dedisp_overlay;
 
-  // The chain is busy while any frame or record is still in flight
+  // The chain is busy while any frame or record is still in flight. The search
+  // adds nothing, because its run ends inside the filterbank's busy time.
   assign chain_busy = ingress_pfb_frame.valid | pfb_fft_frame.valid | fft_busy
                     | fft_separate_frame.valid | separate_busy | separate_stokes_frame.valid
                     | stokes_sk_frame.valid | sk_filterbank_frame.valid | integrator_busy
@@ -303,7 +320,34 @@ module kfs_top
       .filterbank_dma_data         (filterbank_dma_data),
       .filterbank_dma_header       (filterbank_dma_header),
       .filterbank_ctrl_config_count(filterbank_ctrl_config_count),
-      .filterbank_busy             (filterbank_busy)
+      .filterbank_busy             (filterbank_busy),
+      .filterbank_dedisp_value     (filterbank_dedisp_value),
+      .dedisp_filterbank_overlay   (dedisp_filterbank_overlay),
+      .filterbank_dedisp_overlay   (filterbank_dedisp_overlay)
+  );
+
+  // TRANSIENT SEARCH
+  kfs_dedisp #(
+      .LOG2_POINTS(LOG2_POINTS)
+  ) u_dedisp (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .cfg                        (ctrl_units_cfg),
+      .filterbank_dedisp_value    (filterbank_dedisp_value),
+      .dedisp_filterbank_overlay  (dedisp_filterbank_overlay),
+      .filterbank_dedisp_overlay  (filterbank_dedisp_overlay),
+      .table_req                  (ctrl_units_table_req),
+      .dedisp_ctrl_table_rsp      (dedisp_ctrl_table_rsp),
+      .ctrl_dedisp_stopped        (ctrl_dedisp_stopped),
+      .ctrl_dedisp_curve_count    (ctrl_dedisp_curve_count),
+      .ctrl_dedisp_pop            (ctrl_dedisp_pop),
+      .dedisp_ctrl_head           (dedisp_ctrl_head),
+      .dedisp_ctrl_level          (dedisp_ctrl_level),
+      .dedisp_ctrl_candidate_event(dedisp_ctrl_candidate_event),
+      .dedisp_ctrl_dropped_event  (dedisp_ctrl_dropped_event),
+      .dedisp_ctrl_refused_event  (dedisp_ctrl_refused_event),
+      .dedisp_ctrl_searching      (dedisp_ctrl_searching),
+      .dedisp_ctrl_reason         (dedisp_ctrl_reason)
   );
 
   // OUTPUT DMA
@@ -410,7 +454,18 @@ module kfs_top
       .dma_ctrl_dropped_event          (dma_ctrl_dropped_event),
       .dma_ctrl_axi_error_event        (dma_ctrl_axi_error_event),
       .dma_ctrl_axi_halted             (dma_ctrl_axi_halted),
-      .chain_busy                      (chain_busy)
+      .chain_busy                      (chain_busy),
+      .ctrl_dedisp_stopped             (ctrl_dedisp_stopped),
+      .ctrl_dedisp_curve_count         (ctrl_dedisp_curve_count),
+      .ctrl_dedisp_pop                 (ctrl_dedisp_pop),
+      .dedisp_ctrl_table_rsp           (dedisp_ctrl_table_rsp),
+      .dedisp_ctrl_head                (dedisp_ctrl_head),
+      .dedisp_ctrl_level               (dedisp_ctrl_level),
+      .dedisp_ctrl_candidate_event     (dedisp_ctrl_candidate_event),
+      .dedisp_ctrl_dropped_event       (dedisp_ctrl_dropped_event),
+      .dedisp_ctrl_refused_event       (dedisp_ctrl_refused_event),
+      .dedisp_ctrl_searching           (dedisp_ctrl_searching),
+      .dedisp_ctrl_reason              (dedisp_ctrl_reason)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Drain assertions for kfs_top, bound from the testbench.
+// Drain and search assertions for kfs_top, bound from the testbench.
 module kfs_top_checker
   import kfs_pkg::*;
 #(
@@ -9,7 +9,13 @@ module kfs_top_checker
     input logic ctrl_ingress_start,
     input logic ctrl_ingress_stop,
     input logic chain_busy,
-    input logic ingress_ctrl_running
+    input logic ingress_ctrl_running,
+
+    // Transient search
+    input logic             dedisp_ctrl_candidate_event,
+    input logic             dedisp_ctrl_dropped_event,
+    input logic             dedisp_ctrl_refused_event,
+    input kfs_overlay_req_t dedisp_filterbank_overlay
 );
 
   // DRAIN FROM THE LAST PIN BEAT
@@ -127,6 +133,17 @@ module kfs_top_checker
   a_idle_by_stop_bound :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
     stop_wait_q && stop_count_q == COUNT_W'(STOP_BOUND) |-> chain_idle);
+
+  // SEARCH INSIDE THE CHAIN'S BUSY TIME
+  // The search adds nothing to chain_busy, so every action of it must fall
+  // in a cycle in which the chain is busy anyway.
+  logic search_action;
+
+  assign search_action = dedisp_ctrl_candidate_event | dedisp_ctrl_dropped_event
+                       | dedisp_ctrl_refused_event | dedisp_filterbank_overlay.valid;
+
+  a_search_inside_busy :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) search_action |-> chain_busy);
 
   // Worst case for the cover point in the testbench
   logic drain_worst;

@@ -33,6 +33,10 @@ module tb_kfs_ctrl;
   localparam logic [15:0] DIODE_ON = 16'h012C;
   localparam logic [15:0] SOURCE_CONTROL = 16'h0130;
   localparam logic [15:0] SOURCE_TONE_STEP = 16'h0134;
+  localparam logic [15:0] SEARCH_CONTROL = 16'h0138;
+  localparam logic [15:0] SEARCH_K0 = 16'h013C;
+  localparam logic [15:0] SEARCH_DK = 16'h0140;
+  localparam logic [15:0] SEARCH_THRESHOLD = 16'h0144;
   localparam logic [15:0] INGRESS_CONTROL = 16'h0200;
   localparam logic [15:0] HISTOGRAM_CYCLES = 16'h0204;
   localparam logic [15:0] HISTOGRAM_CONTROL = 16'h0208;
@@ -52,6 +56,17 @@ module tb_kfs_ctrl;
   localparam logic [15:0] FB_GAIN_DATA = 16'h060C;
   localparam logic [15:0] HISTOGRAM_INDEX = 16'h0610;
   localparam logic [15:0] HISTOGRAM_DATA = 16'h0614;
+  localparam logic [15:0] SEARCH_CURVE_INDEX = 16'h0618;
+  localparam logic [15:0] SEARCH_CURVE_DATA = 16'h061C;
+  localparam logic [15:0] SEARCH_STATUS = 16'h0700;
+  localparam logic [15:0] SEARCH_CURVE_COUNT = 16'h0704;
+  localparam logic [15:0] CANDIDATE_LEVEL = 16'h0708;
+  localparam logic [15:0] CANDIDATE_DATA0 = 16'h0710;
+  localparam logic [15:0] CANDIDATE_DATA1 = 16'h0714;
+  localparam logic [15:0] CANDIDATE_DATA2 = 16'h0718;
+  localparam logic [15:0] CANDIDATE_DATA3 = 16'h071C;
+  localparam logic [15:0] STAT_CANDIDATES_DROPPED = 16'h0438;
+  localparam int STAT_COUNTERS = 15;
 
   localparam logic [31:0] CMD_START = 32'h1;
   localparam logic [31:0] CMD_START_PPS = 32'h2;
@@ -83,8 +98,14 @@ module tb_kfs_ctrl;
   localparam int I_AXI_ERROR = 7;
   localparam int I_RECORD_DROPPED = 8;
   localparam int I_FFT_OVERFLOW = 9;
+  localparam int I_SEARCH_REFUSED = 10;
+  localparam int I_CANDIDATE = 11;
 
   localparam logic [31:0] FFT_SHIFT_RESET = 32'h0001_5554;
+  localparam logic [31:0] SEARCH_CONTROL_RESET = 32'h0804_0880;  // W 8, a 8, groups 4, H_c 8
+  localparam logic [31:0] SEARCH_DK_RESET = 32'd16;
+  localparam logic [31:0] SEARCH_THRESHOLD_RESET = 32'h0800;
+  localparam int QUEUE_DEPTH = 64;
 
   // CLOCK, RESET, CYCLE COUNT
   logic clk = 1'b0;
@@ -104,53 +125,65 @@ module tb_kfs_ctrl;
   );
 
   // DUT SIGNALS
-  logic                                          psel = 1'b0;
-  logic                                          penable = 1'b0;
-  logic                                          pwrite = 1'b0;
-  logic              [     APB_ADDR_W-1:0]       paddr = '0;
-  logic              [     APB_DATA_W-1:0]       pwdata = '0;
-  logic              [                3:0]       pstrb = 4'hF;
-  logic              [                2:0]       pprot = 3'd0;
-  logic              [     APB_DATA_W-1:0]       prdata;
-  logic                                          pready;
-  logic                                          pslverr;
-  logic                                          pps = 1'b0;
-  logic                                          irq;
+  logic                                           psel = 1'b0;
+  logic                                           penable = 1'b0;
+  logic                                           pwrite = 1'b0;
+  logic               [     APB_ADDR_W-1:0]       paddr = '0;
+  logic               [     APB_DATA_W-1:0]       pwdata = '0;
+  logic               [                3:0]       pstrb = 4'hF;
+  logic               [                2:0]       pprot = 3'd0;
+  logic               [     APB_DATA_W-1:0]       prdata;
+  logic                                           pready;
+  logic                                           pslverr;
+  logic                                           pps = 1'b0;
+  logic                                           irq;
 
-  kfs_cfg_t                                      cfg;
-  kfs_ingress_live_t                             live;
-  kfs_ring_cfg_t     [          RINGS-1:0]       ring;
-  logic                                          start;
-  logic                                          stop;
-  logic                                          armed;
-  logic              [     SPECTRUM_W-1:0]       armed_spectrum;
-  logic              [    PPS_COUNT_W-1:0]       time_pps_count;
-  logic              [SAMPLE_OFFSET_W-1:0]       time_sample_offset;
-  kfs_table_req_t                                table_req;
+  kfs_cfg_t                                       cfg;
+  kfs_ingress_live_t                              live;
+  kfs_ring_cfg_t      [          RINGS-1:0]       ring;
+  logic                                           start;
+  logic                                           stop;
+  logic                                           armed;
+  logic               [     SPECTRUM_W-1:0]       armed_spectrum;
+  logic               [    PPS_COUNT_W-1:0]       time_pps_count;
+  logic               [SAMPLE_OFFSET_W-1:0]       time_sample_offset;
+  kfs_table_req_t                                 table_req;
 
-  logic                                          ingress_running;
-  logic              [     SPECTRUM_W-1:0]       ingress_spectrum;
-  logic                                          commit_taken;
-  logic              [ CONFIG_COUNT_W-1:0]       ingress_config_count;
-  logic                                          spectrum_event;
-  logic                                          zero_filled_event = 1'b0;
-  logic              [                4:0]       overrange_event = '0;
-  logic                                          pattern_error_event = 1'b0;
-  kfs_table_rsp_t                                ingress_rsp;
-  kfs_table_rsp_t                                pfb_rsp;
-  kfs_table_rsp_t                                filterbank_rsp;
-  logic              [ FFT_STAGES_MAX-1:0]       fft_overflow = '0;
-  logic                                          spectrum_overflow = 1'b0;
-  logic                                          saturation_event = 1'b0;
-  logic              [                4:0]       flagged_event = '0;
-  logic              [ CONFIG_COUNT_W-1:0]       filterbank_config_count;
-  logic              [          RINGS-1:0][31:0] dma_head;
-  logic              [          RINGS-1:0]       dma_irq = '0;
-  logic              [          RINGS-1:0]       published_event = '0;
-  logic              [          RINGS-1:0]       dropped_event = '0;
-  logic                                          axi_error_event = 1'b0;
-  logic                                          axi_halted = 1'b0;
-  logic                                          chain_busy;
+  logic                                           ingress_running;
+  logic               [     SPECTRUM_W-1:0]       ingress_spectrum;
+  logic                                           commit_taken;
+  logic               [ CONFIG_COUNT_W-1:0]       ingress_config_count;
+  logic                                           spectrum_event;
+  logic                                           zero_filled_event = 1'b0;
+  logic               [                4:0]       overrange_event = '0;
+  logic                                           pattern_error_event = 1'b0;
+  kfs_table_rsp_t                                 ingress_rsp;
+  kfs_table_rsp_t                                 pfb_rsp;
+  kfs_table_rsp_t                                 filterbank_rsp;
+  logic               [ FFT_STAGES_MAX-1:0]       fft_overflow = '0;
+  logic                                           spectrum_overflow = 1'b0;
+  logic                                           saturation_event = 1'b0;
+  logic               [                4:0]       flagged_event = '0;
+  logic               [ CONFIG_COUNT_W-1:0]       filterbank_config_count;
+  logic               [          RINGS-1:0][31:0] dma_head;
+  logic               [          RINGS-1:0]       dma_irq = '0;
+  logic               [          RINGS-1:0]       published_event = '0;
+  logic               [          RINGS-1:0]       dropped_event = '0;
+  logic                                           axi_error_event = 1'b0;
+  logic                                           axi_halted = 1'b0;
+  logic                                           chain_busy;
+
+  logic                                           dedisp_stopped;
+  logic               [               12:0]       curve_count;
+  logic                                           candidate_pop;
+  kfs_table_rsp_t                                 dedisp_rsp;
+  kfs_search_entry_t                              candidate_head = '0;
+  logic               [                6:0]       candidate_level = '0;
+  logic                                           candidate_event;
+  logic                                           candidate_dropped_event;
+  logic                                           refused_event = 1'b0;
+  logic                                           searching = 1'b0;
+  kfs_search_reason_e                             search_reason = SEARCH_ADMITTED;
 
   assign dma_head[0] = 32'h0000_1230;
   assign dma_head[1] = 32'h0000_4560;
@@ -204,7 +237,18 @@ module tb_kfs_ctrl;
       .dma_ctrl_dropped_event          (dropped_event),
       .dma_ctrl_axi_error_event        (axi_error_event),
       .dma_ctrl_axi_halted             (axi_halted),
-      .chain_busy                      (chain_busy)
+      .chain_busy                      (chain_busy),
+      .ctrl_dedisp_stopped             (dedisp_stopped),
+      .ctrl_dedisp_curve_count         (curve_count),
+      .ctrl_dedisp_pop                 (candidate_pop),
+      .dedisp_ctrl_table_rsp           (dedisp_rsp),
+      .dedisp_ctrl_head                (candidate_head),
+      .dedisp_ctrl_level               (candidate_level),
+      .dedisp_ctrl_candidate_event     (candidate_event),
+      .dedisp_ctrl_dropped_event       (candidate_dropped_event),
+      .dedisp_ctrl_refused_event       (refused_event),
+      .dedisp_ctrl_searching           (searching),
+      .dedisp_ctrl_reason              (search_reason)
   );
 
   // CHECKS
@@ -244,15 +288,16 @@ module tb_kfs_ctrl;
   // except for the first fb_skip frames of a run, as in the PFB warm-up
   bit            fb_follow = 1'b1;
   longint        fb_skip = 0;
-  int            fb_due_cycle                                                 [$];
-  logic   [15:0] fb_due_count                                                 [$];
+  int            fb_due_cycle                                                            [$];
+  logic   [15:0] fb_due_count                                                            [$];
   logic   [15:0] fb_count = '0;
   int            drain_left = 0;
   logic          fb_pending_q = 1'b0;  // queue not empty, updated like a flop
+  logic          busy_hold = 1'b0;  // holds the chain busy while stopped, for edge cases
 
   assign ingress_config_count    = stub_count;
   assign filterbank_config_count = fb_count;
-  assign chain_busy              = stub_running || fb_pending_q || (drain_left != 0);
+  assign chain_busy              = stub_running || fb_pending_q || (drain_left != 0) || busy_hold;
 
   always @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -304,26 +349,31 @@ module tb_kfs_ctrl;
   end
 
   // STUB TABLE RESPONDERS
-  int                    table_delay = 3;
-  bit             [ 2:0] table_refuse = '0;
-  logic           [31:0] table_memory          [3][int];
-  int                    table_wait = 0;
-  bit                    table_answered = 1'b0;
-  int                    table_requests = 0;
+  int table_delay = 3;
+  bit [3:0] table_refuse = '0;
+  logic [31:0] table_memory[4][int];
+  bit curve_rule = 1'b0;  // the search unit refuses curve writes unless stopped
+  bit curve_stopped_seen;  // ctrl_dedisp_stopped in the request's first cycle
+  int curve_first_cycle;
+  int table_wait = 0;
+  bit table_answered = 1'b0;
+  int table_requests = 0;
 
   // A late answer, driven in cycle late_cycle whatever the port shows
-  int                    late_cycle = -1;
-  kfs_table_rsp_t        late_answer;
-  kfs_table_id_e         late_unit;
+  int late_cycle = -1;
+  kfs_table_rsp_t late_answer;
+  kfs_table_id_e late_unit;
 
   always @(posedge clk) begin
     ingress_rsp    <= '0;
     pfb_rsp        <= '0;
     filterbank_rsp <= '0;
+    dedisp_rsp     <= '0;
     if (cycle + 1 == late_cycle) begin
       unique case (late_unit)
         TABLE_PFB_COEF: pfb_rsp <= late_answer;
         TABLE_FB_GAIN: filterbank_rsp <= late_answer;
+        TABLE_SEARCH_CURVE: dedisp_rsp <= late_answer;
         default: ingress_rsp <= late_answer;
       endcase
     end
@@ -331,16 +381,27 @@ module tb_kfs_ctrl;
       table_wait     <= 0;
       table_answered <= 1'b0;
     end else if (!table_answered) begin
-      if (table_wait == 0) table_requests <= table_requests + 1;
+      if (table_wait == 0) begin
+        table_requests <= table_requests + 1;
+        if (table_req.table_id == TABLE_SEARCH_CURVE) begin
+          curve_stopped_seen = dedisp_stopped;
+          curve_first_cycle  = cycle;
+        end
+      end
       if (table_wait == table_delay) begin
         kfs_table_rsp_t answer;
         int unit;
-        unit         = int'(table_req.table_id);
+        bit refuse;
+        unit   = int'(table_req.table_id);
+        refuse = table_refuse[unit];
+        if (curve_rule && table_req.table_id == TABLE_SEARCH_CURVE && table_req.write) begin
+          refuse = refuse || !curve_stopped_seen;
+        end
         answer.done  = 1'b1;
-        answer.error = table_refuse[unit];
+        answer.error = refuse;
         answer.tag   = table_req.tag;
         answer.rdata = 32'hDEAD_0000 | 32'(table_req.index);
-        if (!table_refuse[unit]) begin
+        if (!refuse) begin
           if (table_req.write) begin
             table_memory[unit][int'(table_req.index)] = table_req.wdata;
           end else if (table_memory[unit].exists(int'(table_req.index))) begin
@@ -350,11 +411,84 @@ module tb_kfs_ctrl;
         unique case (table_req.table_id)
           TABLE_PFB_COEF: pfb_rsp <= answer;
           TABLE_FB_GAIN: filterbank_rsp <= answer;
-          default: ingress_rsp <= answer;
+          TABLE_HISTOGRAM: ingress_rsp <= answer;
+          TABLE_SEARCH_CURVE: dedisp_rsp <= answer;
         endcase
         table_answered <= 1'b1;
       end
       table_wait <= table_wait + 1;
+    end
+  end
+
+  // STUB CANDIDATE QUEUE
+  // Queue behaviour of the Transient search note: a pop in cycle a shows the
+  // next head from a+1, a push in cycle p is counted from p+1, and a pop and a
+  // push in one cycle act as the pop followed by the push.
+  kfs_search_entry_t candidate_queue     [$];
+  logic              push_request = 1'b0;
+  kfs_search_entry_t push_entry = '0;
+
+  assign candidate_event = push_request && (candidate_level < 7'(QUEUE_DEPTH) || candidate_pop);
+  assign candidate_dropped_event = push_request && !candidate_event;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      candidate_queue.delete();
+      candidate_level <= '0;
+      candidate_head  <= '0;
+    end else begin
+      if (candidate_pop && candidate_queue.size() != 0) void'(candidate_queue.pop_front());
+      if (candidate_event) candidate_queue.push_back(push_entry);
+      candidate_level <= 7'(candidate_queue.size());
+      candidate_head  <= candidate_queue.size() != 0 ? candidate_queue[0] : '0;
+    end
+  end
+
+  // STOPPED AND IDLE MODEL
+  // STATUS bits 0 to 2 are set by an accepted START or START_PPS and cleared by
+  // a STOP or a reset, each from the cycle after its access cycle. Bits 3 and 4
+  // are the stub chain's own outputs.
+  bit run_busy_old = 1'b0;
+  bit run_busy_new = 1'b0;
+  int run_busy_change = 0;
+  bit stopped_model[int];
+
+  function automatic bit run_busy_at(input int at);
+    return at > run_busy_change ? run_busy_new : run_busy_old;
+  endfunction
+
+  function automatic void run_busy_set(input int access_cycle, input bit value);
+    run_busy_old    = run_busy_at(access_cycle);
+    run_busy_new    = value;
+    run_busy_change = access_cycle;
+  endfunction
+
+  function automatic bit stopped_idle_at(input int at);
+    return stopped_model.exists(at) ? stopped_model[at] : 1'b0;
+  endfunction
+
+  // The first cycle out of reset has no cycle before it to compare with
+  bit released_q = 1'b0;
+  int pop_cycles[$];
+  int stopped_errors = 0;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) released_q <= 1'b0;
+    else released_q <= 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_sync_n) run_busy_set(cycle - 1, 1'b0);
+    stopped_model[cycle] = !run_busy_at(cycle) && !ingress_running && !chain_busy;
+    if (candidate_pop) pop_cycles.push_back(cycle);
+    if (rst_sync_n && released_q && dedisp_stopped !== stopped_idle_at(cycle - 1)) begin
+      stopped_errors++;
+      errors++;
+      if (stopped_errors <= 5) begin
+        $display(
+            "ERROR cycle %0d: ctrl_dedisp_stopped %0b, stopped and idle in the cycle before %0b",
+            cycle, dedisp_stopped, stopped_idle_at(cycle - 1));
+      end
     end
   end
 
@@ -389,6 +523,7 @@ module tb_kfs_ctrl;
   // in the next one, then wait for PREADY.
   int last_access_cycle;
   int access_begin_cycle;
+  int data3_access_cycles[$];  // access cycles of completed CANDIDATE_DATA3 reads
 
   task automatic apb_transfer(input bit write, input logic [15:0] address, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] read_data,
@@ -411,6 +546,11 @@ module tb_kfs_ctrl;
     read_data         = prdata;
     error             = pslverr;
     last_access_cycle = cycle;
+    if (!write && address == CANDIDATE_DATA3) data3_access_cycles.push_back(cycle);
+    if (write && address == CONTROL && !pslverr) begin
+      if (data[2]) run_busy_set(cycle, 1'b0);
+      else if (data[1:0] != 2'b00) run_busy_set(cycle, 1'b1);
+    end
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -553,6 +693,10 @@ module tb_kfs_ctrl;
     expect_register(DIODE_ON, 32'd32, "DIODE_ON");
     expect_register(SOURCE_CONTROL, 32'd0, "SOURCE_CONTROL");
     expect_register(SOURCE_TONE_STEP, 32'd0, "SOURCE_TONE_STEP");
+    expect_register(SEARCH_CONTROL, SEARCH_CONTROL_RESET, "SEARCH_CONTROL");
+    expect_register(SEARCH_K0, 32'd0, "SEARCH_K0");
+    expect_register(SEARCH_DK, SEARCH_DK_RESET, "SEARCH_DK");
+    expect_register(SEARCH_THRESHOLD, SEARCH_THRESHOLD_RESET, "SEARCH_THRESHOLD");
     expect_register(INGRESS_CONTROL, 32'h7F00, "INGRESS_CONTROL");
     expect_register(HISTOGRAM_CYCLES, 32'd65536, "HISTOGRAM_CYCLES");
     expect_register(HISTOGRAM_CONTROL, 32'd0, "HISTOGRAM_CONTROL");
@@ -568,7 +712,7 @@ module tb_kfs_ctrl;
       expect_register(base + 16'h18, 32'd1, "RING_IRQ_COUNT");
       expect_register(base + 16'h1C, 32'd0, "RING_IRQ_TIMEOUT");
     end
-    for (int i = 0; i < 14; i++)
+    for (int i = 0; i < STAT_COUNTERS; i++)
       expect_register(STAT + 16'(4 * i), 32'd0, $sformatf("STAT %0d", i));
     expect_register(PPS_PERIOD, 32'd0, "PPS_PERIOD");
     expect_register(PPS_TOLERANCE, 32'd0, "PPS_TOLERANCE");
@@ -580,6 +724,21 @@ module tb_kfs_ctrl;
     expect_register(PFB_COEF_INDEX, 32'd0, "PFB_COEF_INDEX");
     expect_register(FB_GAIN_INDEX, 32'd0, "FB_GAIN_INDEX");
     expect_register(HISTOGRAM_INDEX, 32'd0, "HISTOGRAM_INDEX");
+    expect_register(SEARCH_CURVE_INDEX, 32'd0, "SEARCH_CURVE_INDEX");
+    expect_register(SEARCH_STATUS, 32'd0, "SEARCH_STATUS");
+    expect_register(SEARCH_CURVE_COUNT, 32'd0, "SEARCH_CURVE_COUNT");
+    expect_register(CANDIDATE_LEVEL, 32'd0, "CANDIDATE_LEVEL");
+    expect_register(CANDIDATE_DATA0, 32'd0, "CANDIDATE_DATA0");
+    expect_register(CANDIDATE_DATA1, 32'd0, "CANDIDATE_DATA1");
+    expect_register(CANDIDATE_DATA2, 32'd0, "CANDIDATE_DATA2");
+    expect_register(CANDIDATE_DATA3, 32'd0, "CANDIDATE_DATA3");
+    check(pop_cycles.size() == 1 && pop_cycles[0] == last_access_cycle,
+          "read of CANDIDATE_DATA3 on an empty queue without its pop pulse");
+    check(
+        curve_count == 13'd0 && !cfg.search_enable && cfg.search_widths == 4'd8
+          && cfg.search_shift == 4'd8 && cfg.search_groups == 5'd4 && cfg.search_hold == 8'd8
+          && cfg.search_k0 == 24'd0 && cfg.search_dk == 16'd16 && cfg.search_threshold == 16'h0800,
+        "search settings at the ports after reset");
     check(!ring[0].enable && !ring[1].enable, "rings enabled after reset");
     check(!armed && !start && !stop && !irq, "control outputs active after reset");
     check(table_req.valid == 1'b0, "table request after reset");
@@ -598,7 +757,7 @@ module tb_kfs_ctrl;
     list = '{
         '{COMMIT_LO, 32'hFFFF_FFFF},
         '{COMMIT_HI, 32'h0000_FFFF},
-        '{IRQ_ENABLE, 32'h0000_03FF},
+        '{IRQ_ENABLE, 32'h0000_0FFF},
         '{FFT_SHIFT, 32'h0001_FFFF},
         '{STOKES_SHIFT, 32'h1F},
         '{SK_M, 32'h1FF},
@@ -633,7 +792,13 @@ module tb_kfs_ctrl;
         '{RING1 + 16'h1C, 32'hFFFF_FFFF},
         '{RING1 + 16'h00, 32'h1},
         '{RING0 + 16'h00, 32'h1},
-        '{PPS_PERIOD, 32'hFFFF_FFFF}
+        '{PPS_PERIOD, 32'hFFFF_FFFF},
+        '{SEARCH_CONTROL, 32'hFF1F_0FF1},
+        '{SEARCH_K0, 32'h00FF_FFFF},
+        '{SEARCH_DK, 32'h0000_FFFF},
+        '{SEARCH_THRESHOLD, 32'h0000_FFFF},
+        '{SEARCH_CURVE_INDEX, 32'h000F_FFFF},
+        '{SEARCH_CURVE_COUNT, 32'h0000_1FFF}
     };
     foreach (list[i]) begin
       logic [31:0] value;
@@ -661,6 +826,15 @@ module tb_kfs_ctrl;
       check_equal(64'(ring[0].base), {v[24], v[23] & 32'hFFFF_F000} >> 12, "ring0 base");
       check_equal(64'(ring[1].size), {32'd0, (v[31] & 32'hFFFF_F000) >> 12}, "ring1 size");
       check_equal(64'(ring[1].tail), {32'd0, v[32]}, "ring1 tail");
+      check_equal(
+          64'({
+          cfg.search_hold, cfg.search_groups, cfg.search_shift, cfg.search_widths, cfg.search_enable
+          }), 64'({v[38][31:24], v[38][20:16], v[38][11:8], v[38][7:4], v[38][0]}),
+          "cfg search control fields");
+      check_equal(64'(cfg.search_k0), 64'(v[39][23:0]), "cfg.search_k0");
+      check_equal(64'(cfg.search_dk), 64'(v[40][15:0]), "cfg.search_dk");
+      check_equal(64'(cfg.search_threshold), 64'(v[41][15:0]), "cfg.search_threshold");
+      check_equal(64'(curve_count), 64'(v[43][12:0]), "ctrl_dedisp_curve_count");
     end
     check(ring[0].enable && ring[1].enable, "ring enables");
 
@@ -704,6 +878,9 @@ module tb_kfs_ctrl;
       INGRESS_CONTROL: return 32'h7F00;
       HISTOGRAM_CYCLES: return 32'd65536;
       RING0 + 16'h18, RING1 + 16'h18: return 32'd1;
+      SEARCH_CONTROL: return SEARCH_CONTROL_RESET;
+      SEARCH_DK: return SEARCH_DK_RESET;
+      SEARCH_THRESHOLD: return SEARCH_THRESHOLD_RESET;
       default: return 32'd0;
     endcase
   endfunction
@@ -712,18 +889,23 @@ module tb_kfs_ctrl;
   task automatic test_errors();
     logic [31:0] data;
     logic        error;
+    int          pops_before;
     $display("test: PSLVERR cases");
     // Unmapped
     read_register(16'h0002, data, 1'b1);
     read_register(16'h001C, data, 1'b1);
     read_register(16'h002C, data, 1'b1);
-    read_register(16'h0138, data, 1'b1);
+    read_register(16'h0148, data, 1'b1);
     read_register(16'h020C, data, 1'b1);
     read_register(16'h0320, data, 1'b1);
     read_register(16'h0380, data, 1'b1);
-    read_register(16'h0438, data, 1'b1);
+    read_register(16'h043C, data, 1'b1);
     read_register(16'h051C, data, 1'b1);
-    read_register(16'h0618, data, 1'b1);
+    read_register(16'h0620, data, 1'b1);
+    read_register(16'h06FC, data, 1'b1);
+    read_register(16'h070C, data, 1'b1);
+    read_register(16'h0720, data, 1'b1);
+    read_register(16'h0702, data, 1'b1);
     read_register(16'h8000, data, 1'b1);
     write_register(16'hFFFC, 32'h1, 1'b1);
     // Read-only registers, value unchanged
@@ -738,6 +920,15 @@ module tb_kfs_ctrl;
     write_register(PPS_LATCH_OFFSET, 32'h5, 1'b1);
     write_register(PPS_LATCH_COUNT, 32'h5, 1'b1);
     write_register(PPS_COUNT, 32'h5, 1'b1);
+    pops_before = pop_cycles.size();
+    write_register(SEARCH_STATUS, 32'h5, 1'b1);
+    write_register(CANDIDATE_LEVEL, 32'h5, 1'b1);
+    write_register(CANDIDATE_DATA0, 32'h5, 1'b1);
+    write_register(CANDIDATE_DATA1, 32'h5, 1'b1);
+    write_register(CANDIDATE_DATA2, 32'h5, 1'b1);
+    write_register(CANDIDATE_DATA3, 32'h5, 1'b1);
+    write_register(STAT_CANDIDATES_DROPPED, 32'h5, 1'b1);
+    check(pop_cycles.size() == pops_before, "a refused write popped the candidate queue");
     expect_register(ID, 32'h4B46_0100, "ID after write");
     expect_register(STAT + 16'h00, 32'h0, "STAT after write");
     // Partial strobes refused, reads ignore PSTRB
@@ -753,12 +944,15 @@ module tb_kfs_ctrl;
     check(start_cycles.size() == 0, "refused command started a run");
     write_register(CONTROL, CMD_STOP);  // stop while stopped is fine
     // Table refusal by each unit, index unchanged
-    table_refuse = 3'b111;
+    table_refuse = 4'b1111;
     write_register(PFB_COEF_DATA, 32'h1, 1'b1);
     read_register(FB_GAIN_DATA, data, 1'b1);
     read_register(HISTOGRAM_DATA, data, 1'b1);
+    write_register(SEARCH_CURVE_DATA, 32'h1, 1'b1);
+    read_register(SEARCH_CURVE_DATA, data, 1'b1);
     expect_register(PFB_COEF_INDEX, 32'd0, "index unchanged after refusal");
-    table_refuse = 3'b000;
+    expect_register(SEARCH_CURVE_INDEX, 32'd0, "curve index unchanged after refusal");
+    table_refuse = 4'b0000;
   endtask
 
   // TABLE WINDOWS
@@ -1163,7 +1357,7 @@ module tb_kfs_ctrl;
     logic [ 9:0] status_before_halt;
     $display("test: W1C, interrupt, statistics");
     write_register(CONTROL, CMD_STATS_CLEAR);
-    for (int i = 0; i < 14; i++) expect_register(STAT + 16'(4 * i), 32'd0, "cleared");
+    for (int i = 0; i < STAT_COUNTERS; i++) expect_register(STAT + 16'(4 * i), 32'd0, "cleared");
     write_register(IRQ_STATUS, 32'h3FF);
     write_register(FFT_OVERFLOW, 32'h1_FFFF);
 
@@ -1798,6 +1992,540 @@ module tb_kfs_ctrl;
     join
   endtask
 
+  // TRANSIENT SEARCH: CANDIDATE ENTRIES
+  function automatic kfs_search_entry_t random_entry();
+    kfs_search_entry_t entry;
+    entry.reserved = 1'($urandom);
+    entry.width    = 3'($urandom);
+    entry.sigma    = 28'($urandom);
+    entry.score    = $urandom;
+    entry.merged   = 8'($urandom);
+    entry.trial    = 8'($urandom);
+    entry.spectrum = {16'($urandom), $urandom};
+    return entry;
+  endfunction
+
+  // Register words of an entry, laid out as the interface note gives them
+  function automatic logic [31:0] entry_word(input kfs_search_entry_t entry, input int word);
+    unique case (word)
+      0: return entry.spectrum[31:0];
+      1: return {entry.merged, entry.trial, entry.spectrum[47:32]};
+      2: return entry.score;
+      default: return {1'b0, entry.width, entry.sigma};
+    endcase
+  endfunction
+
+  // Push in the cycle after the next clock edge, returning that cycle
+  task automatic push_candidate(input kfs_search_entry_t entry, output int push_cycle);
+    @(posedge clk);
+    push_request <= 1'b1;
+    push_entry   <= entry;
+    @(negedge clk);
+    push_cycle = cycle;
+    @(posedge clk);
+    push_request <= 1'b0;
+  endtask
+
+  task automatic push_at_cycle(input int target, input kfs_search_entry_t entry);
+    int push_cycle;
+    wait_until_cycle(target - 1);
+    push_candidate(entry, push_cycle);
+    check_equal(64'(push_cycle), 64'(target), "push cycle");
+  endtask
+
+  // Reads words 0 to 2, which must not pop, then word 3, which pops
+  task automatic expect_entry(input kfs_search_entry_t entry, input string name);
+    logic [31:0] data;
+    int          pops_before;
+    pops_before = pop_cycles.size();
+    for (int word = 0; word < 4; word++) begin
+      read_register(CANDIDATE_DATA0 + 16'(4 * word), data);
+      check_equal(64'(data), 64'(entry_word(entry, word)), $sformatf("%s word %0d", name, word));
+      if (word < 3) begin
+        check(pop_cycles.size() == pops_before, $sformatf("%s: word %0d popped", name, word));
+      end
+    end
+    check(pop_cycles.size() == pops_before + 1 && pop_cycles[$] == last_access_cycle, $sformatf(
+          "%s: word 3 read in cycle %0d, pops %p", name, last_access_cycle, pop_cycles));
+  endtask
+
+  task automatic test_candidates();
+    kfs_search_entry_t        entries     [$];
+    kfs_search_entry_t        entry;
+    logic              [31:0] data;
+    int                       push_cycle;
+    int                       pops_before;
+    $display("test: candidate queue registers, pop timing and drops");
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    write_register(IRQ_STATUS, 32'hFFF);
+
+    // The entry type holds word w in bits [32w+31:32w]
+    entry = random_entry();
+    entry.reserved = 1'b0;
+    check_equal(64'(entry[63:0]), {entry_word(entry, 1), entry_word(entry, 0)},
+                "entry words 0 and 1 in the package type");
+    check_equal(64'(entry[127:64]), {entry_word(entry, 3), entry_word(entry, 2)},
+                "entry words 2 and 3 in the package type");
+
+    // Empty queue: every word reads 0, the word 3 read still signals its access
+    for (int word = 0; word < 4; word++) begin
+      expect_register(CANDIDATE_DATA0 + 16'(4 * word), 32'd0, "empty queue word");
+    end
+    check(pop_cycles[$] == last_access_cycle, "no pop pulse for a word 3 read of an empty queue");
+    expect_register(CANDIDATE_LEVEL, 32'd0, "level of an empty queue");
+
+    // Entries in order, bit 31 of word 3 reads 0 whatever the unit drives
+    for (int i = 0; i < 3; i++) begin
+      entry = random_entry();
+      entry.reserved = 1'(i == 0);
+      entries.push_back(entry);
+      push_candidate(entry, push_cycle);
+    end
+    wait_cycles(1);
+    expect_register(CANDIDATE_LEVEL, 32'd3, "level after three pushes");
+    read_register(IRQ_STATUS, data);
+    check(data[I_CANDIDATE] && !data[I_SEARCH_REFUSED], $sformatf(
+          "IRQ_STATUS after pushes 0x%08h", data));
+    for (int i = 0; i < 3; i++) begin
+      expect_entry(entries[i], $sformatf("entry %0d", i));
+      expect_register(CANDIDATE_LEVEL, 32'(2 - i), "level after a pop");
+    end
+    entries.delete();
+
+    // Pops on consecutive accesses
+    for (int i = 0; i < 4; i++) begin
+      entry = random_entry();
+      entries.push_back(entry);
+      push_candidate(entry, push_cycle);
+    end
+    wait_cycles(1);
+    pops_before = pop_cycles.size();
+    for (int i = 0; i < 4; i++) begin
+      logic error;
+      apb_transfer(1'b0, CANDIDATE_DATA3, 32'd0, 4'h0, data, error);
+      check(!error, "word 3 read refused");
+      check_equal(64'(data), 64'(entry_word(entries[i], 3)), $sformatf(
+                  "consecutive pop %0d word 3", i));
+      check(pop_cycles.size() == pops_before + i + 1 && pop_cycles[$] == last_access_cycle,
+            $sformatf("consecutive pop %0d in cycle %0d", i, last_access_cycle));
+    end
+    expect_register(CANDIDATE_LEVEL, 32'd0, "level after consecutive pops");
+    entries.delete();
+
+    // A full queue drops a push without a pop and counts it
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      entry = random_entry();
+      entries.push_back(entry);
+      push_candidate(entry, push_cycle);
+    end
+    wait_cycles(1);
+    expect_register(CANDIDATE_LEVEL, 32'(QUEUE_DEPTH), "level of a full queue");
+    write_register(IRQ_STATUS, 32'hFFF);
+    push_candidate(random_entry(), push_cycle);
+    wait_cycles(1);
+    expect_register(CANDIDATE_LEVEL, 32'(QUEUE_DEPTH), "level after a drop");
+    expect_register(STAT_CANDIDATES_DROPPED, 32'd1, "drop counted");
+    read_register(IRQ_STATUS, data);
+    check(!data[I_CANDIDATE], "a dropped push set IRQ_STATUS.CANDIDATE");
+
+    // A drop in the access cycle of a counter read shows in the next read
+    fork
+      read_at_cycle(cycle + 4, STAT_CANDIDATES_DROPPED, data);
+      push_at_cycle(cycle + 4, random_entry());
+    join
+    check_equal(64'(data), 64'd1, "counter read in the cycle of a drop");
+    expect_register(STAT_CANDIDATES_DROPPED, 32'd2, "drop in the read cycle counted after it");
+
+    // A push and a pop in one cycle on a full queue: accepted, nothing dropped
+    entry = random_entry();
+    fork
+      read_at_cycle(cycle + 4, CANDIDATE_DATA3, data);
+      push_at_cycle(cycle + 4, entry);
+    join
+    check_equal(64'(data), 64'(entry_word(entries[0], 3)), "pop and push on a full queue");
+    void'(entries.pop_front());
+    entries.push_back(entry);
+    expect_register(CANDIDATE_LEVEL, 32'(QUEUE_DEPTH), "level after a pop and a push");
+    expect_register(STAT_CANDIDATES_DROPPED, 32'd2, "pop and push on a full queue dropped");
+    read_register(IRQ_STATUS, data);
+    check(data[I_CANDIDATE], "accepted push with a pop did not set IRQ_STATUS.CANDIDATE");
+    foreach (entries[i]) expect_entry(entries[i], $sformatf("full queue entry %0d", i));
+    expect_register(CANDIDATE_LEVEL, 32'd0, "level after draining");
+    entries.delete();
+
+    // A push and a pop in one cycle on an empty queue: the read returns 0
+    entry = random_entry();
+    fork
+      read_at_cycle(cycle + 4, CANDIDATE_DATA3, data);
+      push_at_cycle(cycle + 4, entry);
+    join
+    check_equal(64'(data), 64'd0, "pop of an empty queue with a push");
+    expect_register(CANDIDATE_LEVEL, 32'd1, "level after a push into an empty queue");
+    expect_entry(entry, "entry pushed with an empty pop");
+
+    // STATS_CLEAR clears the drop counter with the others
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    expect_register(STAT_CANDIDATES_DROPPED, 32'd0, "drop counter after STATS_CLEAR");
+    write_register(IRQ_STATUS, 32'hFFF);
+  endtask
+
+  // TRANSIENT SEARCH: STATUS AND INTERRUPT BITS
+  task automatic test_search_status();
+    logic [31:0] data;
+    $display("test: SEARCH_STATUS");
+    for (int reason = 0; reason < 8; reason++) begin
+      for (int admitted = 0; admitted < 2; admitted++) begin
+        @(posedge clk);
+        search_reason <= kfs_search_reason_e'(reason);
+        searching     <= 1'(admitted);
+        read_register(SEARCH_STATUS, data);
+        check_equal(64'(data), {57'd0, 3'(reason), 2'd0, reason != 0, 1'(admitted)}, $sformatf(
+                    "SEARCH_STATUS reason %0d searching %0d", reason, admitted));
+      end
+    end
+    @(posedge clk);
+    search_reason <= SEARCH_ADMITTED;
+    searching     <= 1'b0;
+  endtask
+
+  // An event pulse in cycle t sets its bit from t+1, and irq follows in t+1
+  task automatic pulse_refused(output int event_cycle);
+    @(posedge clk);
+    refused_event <= 1'b1;
+    @(negedge clk);
+    event_cycle = cycle;
+    @(posedge clk);
+    refused_event <= 1'b0;
+  endtask
+
+  task automatic test_search_irq();
+    logic [31:0] data;
+    logic        error;
+    int          event_cycle;
+    int          push_cycle;
+    $display("test: SEARCH_REFUSED and CANDIDATE interrupt bits");
+    write_register(IRQ_STATUS, 32'hFFF);
+    write_register(IRQ_ENABLE, (32'h1 << I_SEARCH_REFUSED) | (32'h1 << I_CANDIDATE));
+    check(!irq, "irq with no status");
+
+    fork
+      pulse_refused(event_cycle);
+      begin
+        do @(negedge clk); while (!refused_event);
+        check(!irq, "irq in the cycle of the refusal event");
+        @(negedge clk);
+        check(irq, "irq in the cycle after the refusal event");
+      end
+    join
+    expect_register(IRQ_STATUS, 32'h1 << I_SEARCH_REFUSED, "IRQ_STATUS after a refusal");
+    write_register(IRQ_STATUS, 32'h1 << I_CANDIDATE);
+    expect_register(IRQ_STATUS, 32'h1 << I_SEARCH_REFUSED, "W1C of the other bit");
+    write_register(IRQ_STATUS, 32'h1 << I_SEARCH_REFUSED);
+    check(!irq, "irq after the W1C of SEARCH_REFUSED");
+    expect_register(IRQ_STATUS, 32'd0, "IRQ_STATUS after W1C");
+
+    push_candidate(random_entry(), push_cycle);
+    @(negedge clk);
+    check(cycle == push_cycle + 1 && irq, "irq in the cycle after a push");
+    expect_register(IRQ_STATUS, 32'h1 << I_CANDIDATE, "IRQ_STATUS after a push");
+
+    // Enable gates the line only
+    write_register(IRQ_ENABLE, 32'h1 << I_SEARCH_REFUSED);
+    check(!irq, "irq with CANDIDATE disabled");
+    write_register(IRQ_ENABLE, 32'h1 << I_CANDIDATE);
+    check(irq, "irq with CANDIDATE enabled again");
+
+    // Event against W1C in one cycle: the bit stays set
+    fork
+      write_at_cycle(cycle + 4, IRQ_STATUS, 32'h1 << I_CANDIDATE, error);
+      push_at_cycle(cycle + 4, random_entry());
+    join
+    expect_register(IRQ_STATUS, 32'h1 << I_CANDIDATE, "push against W1C of CANDIDATE");
+    fork
+      write_at_cycle(cycle + 4, IRQ_STATUS, 32'hFFF, error);
+      begin
+        wait_until_cycle(cycle + 3);
+        pulse_refused(event_cycle);
+      end
+    join
+    check_equal(64'(event_cycle), 64'(last_access_cycle), "refusal event in the W1C cycle");
+    expect_register(IRQ_STATUS, 32'h1 << I_SEARCH_REFUSED, "refusal against W1C of all bits");
+    write_register(IRQ_STATUS, 32'hFFF);
+    write_register(IRQ_ENABLE, 32'd0);
+    for (int i = 0; i < 2; i++) read_register(CANDIDATE_DATA3, data);
+    expect_register(CANDIDATE_LEVEL, 32'd0, "level after the interrupt test");
+  endtask
+
+  // TRANSIENT SEARCH: CURVE WINDOW AND CHANNEL COUNT
+  // The stub search unit refuses a curve write unless ctrl_dedisp_stopped is
+  // high in the request's first cycle, as the unit note states. Whether an
+  // access is refused is predicted from the model of STATUS bits 0 to 4.
+  task automatic curve_count_write(input logic [31:0] value, input string name, output logic error,
+                                   input int target = -1);
+    logic [31:0] count_before;
+    logic [31:0] unused;
+    read_register(SEARCH_CURVE_COUNT, count_before);
+    if (target >= 0) wait_until_cycle(target - 2);
+    apb_transfer(1'b1, SEARCH_CURVE_COUNT, value, 4'hF, unused, error);
+    @(negedge clk);
+    if (target >= 0) check_equal(64'(last_access_cycle), 64'(target), {name, ": access cycle"});
+    check(error == !stopped_idle_at(last_access_cycle), $sformatf(
+          "%s: SEARCH_CURVE_COUNT write in cycle %0d PSLVERR %0b", name, last_access_cycle, error));
+    expect_register(SEARCH_CURVE_COUNT, error ? count_before : value & 32'h1FFF, {
+                    name, ": SEARCH_CURVE_COUNT after the write"});
+    check_equal(64'(curve_count), {32'd0, error ? count_before : value & 32'h1FFF}, {
+                name, ": ctrl_dedisp_curve_count"});
+  endtask
+
+  task automatic curve_write(input logic [31:0] value, input string name, output logic error,
+                             input int target = -1);
+    logic [31:0] index_before;
+    logic [31:0] index_after;
+    logic [31:0] unused;
+    read_register(SEARCH_CURVE_INDEX, index_before);
+    if (target >= 0) wait_until_cycle(target - 2);
+    apb_transfer(1'b1, SEARCH_CURVE_DATA, value, 4'hF, unused, error);
+    @(negedge clk);
+    if (target >= 0) check_equal(64'(access_begin_cycle), 64'(target), {name, ": access cycle"});
+    check_equal(64'(curve_first_cycle), 64'(access_begin_cycle + 1), {name, ": first request cycle"
+                });
+    check(curve_stopped_seen == stopped_idle_at(access_begin_cycle), $sformatf(
+          "%s: ctrl_dedisp_stopped %0b in the request's first cycle", name, curve_stopped_seen));
+    check(error == !stopped_idle_at(access_begin_cycle), $sformatf(
+          "%s: curve write PSLVERR %0b", name, error));
+    read_register(SEARCH_CURVE_INDEX, index_after);
+    check_equal(64'(index_after), {32'd0, error ? index_before : index_before + 32'd1}, {
+                name, ": curve index after the write"});
+    if (!error) begin
+      check_equal(64'(table_memory[3][int'(index_before)]), 64'(value), {
+                  name, ": curve entry at the unit"});
+    end
+  endtask
+
+  // Access phase in cycle target, busy_hold set for that cycle and the next
+  task automatic curve_access_at(input int target, input bit data_window, input bit busy_now,
+                                 input bit busy_next, input string name, output logic error);
+    fork
+      begin
+        if (data_window) curve_write(32'h0000_1234, name, error, target);
+        else curve_count_write(32'd77, name, error, target);
+      end
+      begin
+        wait_until_cycle(target - 1);
+        @(posedge clk);
+        busy_hold <= busy_now;
+        @(posedge clk);
+        busy_hold <= busy_next;
+        @(posedge clk);
+        busy_hold <= 1'b0;
+      end
+    join
+  endtask
+
+  // A unit that answers with the current tag for another window must not
+  // complete the access
+  task automatic cross_answer(input kfs_table_id_e unit, input int delay);
+    do @(negedge clk); while (!table_req.valid);
+    late_answer       = '0;
+    late_answer.done  = 1'b1;
+    late_answer.tag   = table_req.tag;
+    late_answer.rdata = 32'hBAD0_0003;
+    late_unit         = unit;
+    late_cycle        = cycle + delay;
+  endtask
+
+  task automatic test_search_curve_access();
+    int          start_cycle;
+    int          starts_before;
+    int          other_writes  [3];
+    logic [31:0] data;
+    logic        error;
+    $display("test: SEARCH_CURVE window, SEARCH_CURVE_COUNT and the stopped rule");
+    curve_rule = 1'b1;
+    table_memory[3].delete();
+    for (int unit = 0; unit < 3; unit++) other_writes[unit] = table_memory[unit].size();
+
+    // Stopped and idle: writes accepted, the window routes to the search unit
+    curve_count_write(32'hFFFF_F0A5, "stopped", error);
+    check(!error, "count write refused while stopped");
+    write_register(SEARCH_CURVE_INDEX, 32'd40);
+    curve_write(32'hFFFF_ABCD, "stopped, first entry", error);
+    check(!error, "curve write refused while stopped");
+    curve_write(32'h0000_0042, "stopped, second entry", error);
+    write_register(SEARCH_CURVE_INDEX, 32'd40);
+    expect_register(SEARCH_CURVE_DATA, 32'hFFFF_ABCD, "curve read back");
+    check(table_memory[3].size() == 2, "curve writes at the search unit");
+    for (int unit = 0; unit < 3; unit++) begin
+      check(table_memory[unit].size() == other_writes[unit], $sformatf(
+            "curve write reached unit %0d", unit));
+    end
+
+    // Running: count and curve writes refused, curve reads answered
+    start_run(start_cycle);
+    curve_count_write(32'd9, "running", error);
+    check(error, "count write accepted while running");
+    curve_write(32'h0000_0001, "running", error);
+    check(error, "curve write accepted while running");
+    expect_register(SEARCH_CURVE_DATA, 32'h0000_0042, "curve read while running");
+
+    // Draining after a STOP, then a pending START
+    write_register(CONTROL, CMD_STOP);
+    curve_count_write(32'd10, "draining", error);
+    check(error, "count write accepted while draining");
+    curve_write(32'h0000_0002, "draining", error);
+    check(error, "curve write accepted while draining");
+    starts_before = start_cycles.size();
+    write_register(CONTROL, CMD_START);
+    expect_status_bit(S_START_PENDING, 1'b1, "START_PENDING");
+    curve_count_write(32'd11, "start pending", error);
+    check(error, "count write accepted with a START pending");
+    write_register(CONTROL, CMD_STOP);
+    wait_idle();
+    check(start_cycles.size() == starts_before, "pending START was not cancelled");
+    curve_count_write(32'd12, "idle after a STOP", error);
+    check(!error, "count write refused once idle");
+    curve_write(32'h0000_0003, "idle after a STOP", error);
+    check(!error, "curve write refused once idle");
+
+    // A waiting START_PPS counts as not stopped
+    write_register(PPS_PERIOD, PERIOD);
+    write_register(CONTROL, CMD_START_PPS);
+    curve_count_write(32'd13, "START_PPS armed", error);
+    check(error, "count write accepted with START_PPS armed");
+    curve_write(32'h0000_0004, "START_PPS armed", error);
+    check(error, "curve write accepted with START_PPS armed");
+    write_register(CONTROL, CMD_STOP);
+    write_register(PPS_PERIOD, 32'd0);
+    curve_count_write(32'd14, "after the START_PPS is cancelled", error);
+
+    // The chain idle or busy in the access cycle decides, not the cycle after
+    curve_access_at(cycle + 12, 1'b0, 1'b0, 1'b1, "count, idle then busy", error);
+    check(!error && curve_count == 13'd77, "count write with the chain idle in its access cycle");
+    curve_count_write(32'd14, "restore", error);
+    curve_access_at(cycle + 12, 1'b0, 1'b1, 1'b0, "count, busy then idle", error);
+    check(error && curve_count == 13'd14, "count write with the chain busy in its access cycle");
+    curve_access_at(cycle + 12, 1'b1, 1'b0, 1'b1, "curve, idle then busy", error);
+    check(!error, "curve write with the chain idle in its access cycle");
+    curve_access_at(cycle + 12, 1'b1, 1'b1, 1'b0, "curve, busy then idle", error);
+    check(error, "curve write with the chain busy in its access cycle");
+
+    // Answers from the wrong unit are ignored, a silent search unit times out
+    table_delay = NEVER;
+    fork
+      apb_transfer(1'b0, SEARCH_CURVE_DATA, 32'd0, 4'h0, data, error);
+      cross_answer(TABLE_HISTOGRAM, 3);
+    join
+    check(error && data == 32'd0 && last_access_cycle == access_begin_cycle + 65, $sformatf(
+          "curve read completed by another unit: PSLVERR %0b data 0x%08h", error, data));
+    fork
+      apb_transfer(1'b0, HISTOGRAM_DATA, 32'd0, 4'h0, data, error);
+      cross_answer(TABLE_SEARCH_CURVE, 3);
+    join
+    check(error && data == 32'd0 && last_access_cycle == access_begin_cycle + 65, $sformatf(
+          "histogram read completed by the search unit: PSLVERR %0b data 0x%08h", error, data));
+    late_cycle  = -1;
+    table_delay = 3;
+    write_register(HISTOGRAM_INDEX, 32'd0);
+    write_register(SEARCH_CURVE_INDEX, 32'd0);
+    curve_count_write(32'd0, "restore", error);
+    curve_rule = 1'b0;
+  endtask
+
+  // TRANSIENT SEARCH: SHADOWS AND COMMIT
+  task automatic test_search_commit();
+    int          start_cycle;
+    logic [31:0] data;
+    logic        error;
+    $display("test: search shadows committed with the rest");
+    write_register(SEARCH_CONTROL, 32'h1203_0571);
+    check(
+        cfg.search_enable && cfg.search_widths == 4'd7 && cfg.search_shift == 4'd5
+          && cfg.search_groups == 5'd3 && cfg.search_hold == 8'h12,
+        "cfg follows SEARCH_CONTROL while stopped");
+
+    start_run(start_cycle);
+    write_register(SEARCH_CONTROL, 32'h4510_0A20);
+    write_register(SEARCH_K0, 32'hFF12_3456);
+    write_register(SEARCH_DK, 32'h0001_BEEF);
+    write_register(SEARCH_THRESHOLD, 32'h0003_0A00);
+    wait_cycles(2);
+    check(
+        cfg.search_enable && cfg.search_widths == 4'd7 && cfg.search_k0 == 24'd0
+          && cfg.search_dk == 16'd16 && cfg.search_threshold == 16'h0800,
+        "cfg changed by search writes during a run");
+    wait_start_loaded();
+    write_register(COMMIT_LO, 32'd200);
+    write_register(COMMIT_HI, 32'd0);
+    write_register(CONTROL, CMD_ARM);
+    check(armed, "ARM refused");
+    check(
+        !cfg.search_enable && cfg.search_widths == 4'd2 && cfg.search_shift == 4'd10
+          && cfg.search_groups == 5'd16 && cfg.search_hold == 8'h45 && cfg.search_k0 == 24'h12_3456
+          && cfg.search_dk == 16'hBEEF && cfg.search_threshold == 16'h0A00,
+        "search fields not loaded at the ARM");
+
+    // Shadows are locked while the commit is pending, the count is not a shadow
+    write_register(SEARCH_CONTROL, 32'd0, 1'b1);
+    write_register(SEARCH_K0, 32'd0, 1'b1);
+    write_register(SEARCH_DK, 32'd0, 1'b1);
+    write_register(SEARCH_THRESHOLD, 32'd0, 1'b1);
+    expect_register(SEARCH_CONTROL, 32'h4510_0A20, "SEARCH_CONTROL while pending");
+    expect_register(SEARCH_K0, 32'h0012_3456, "SEARCH_K0 while pending");
+    expect_register(SEARCH_DK, 32'h0000_BEEF, "SEARCH_DK while pending");
+    expect_register(SEARCH_THRESHOLD, 32'h0000_0A00, "SEARCH_THRESHOLD while pending");
+    stop_and_drain();
+    wait_cycles(4);
+    read_register(STATUS, data);
+    check(!data[S_COMMIT_PENDING], "commit pending after the drain");
+    write_register(SEARCH_CONTROL, SEARCH_CONTROL_RESET);
+    write_register(SEARCH_K0, 32'd0);
+    write_register(SEARCH_DK, SEARCH_DK_RESET);
+    write_register(SEARCH_THRESHOLD, SEARCH_THRESHOLD_RESET);
+    write_register(IRQ_STATUS, 32'hFFF);
+    error = 1'b0;
+  endtask
+
+  // TRANSIENT SEARCH: RESET
+  // The first access after a reset is a word 3 read, which pops in its own
+  // access cycle, three cycles after rst_n rises, and not before.
+  task automatic test_search_reset();
+    int          rise_cycle;
+    int          push_cycle;
+    int          pops_before;
+    logic [31:0] data;
+    logic        error;
+    $display("test: search registers across a reset, pop in the first access after it");
+    curve_count_write(32'd55, "before reset", error);
+    write_register(SEARCH_CURVE_INDEX, 32'd9);
+    write_register(SEARCH_K0, 32'd99);
+    push_candidate(random_entry(), push_cycle);
+    push_candidate(random_entry(), push_cycle);
+    pulse_refused(push_cycle);
+    @(posedge clk) rst_n <= 1'b0;
+    wait_cycles(4);
+    pops_before = pop_cycles.size();
+    @(negedge clk);
+    rise_cycle = cycle + 1;
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      apb_transfer(1'b0, CANDIDATE_DATA3, 32'd0, 4'h0, data, error);
+    join
+    check(!error && data == 32'd0, "first word 3 read after reset");
+    check_equal(64'(last_access_cycle), 64'(rise_cycle + 3), "first access after reset");
+    check(pop_cycles.size() == pops_before + 1 && pop_cycles[$] == rise_cycle + 3, $sformatf(
+          "pop pulses %p after a reset released in cycle %0d", pop_cycles, rise_cycle + 2));
+    expect_register(SEARCH_CURVE_COUNT, 32'd0, "SEARCH_CURVE_COUNT after reset");
+    check(curve_count == 13'd0, "ctrl_dedisp_curve_count after reset");
+    expect_register(SEARCH_CURVE_INDEX, 32'd0, "SEARCH_CURVE_INDEX after reset");
+    expect_register(SEARCH_K0, 32'd0, "SEARCH_K0 after reset");
+    expect_register(IRQ_STATUS, 32'd0, "IRQ_STATUS after reset");
+    expect_register(CANDIDATE_LEVEL, 32'd0, "CANDIDATE_LEVEL after reset");
+    expect_register(STAT_CANDIDATES_DROPPED, 32'd0, "STAT_CANDIDATES_DROPPED after reset");
+  endtask
+
   // POWER-ON RESET EDGE
   // An asynchronous reset acts in simulation only on its edge. From random
   // initial state the internal reset may already read low at time 0, so it is
@@ -1842,6 +2570,15 @@ module tb_kfs_ctrl;
     test_table_bound_stopped();
     test_table_bound_running();
     test_table_bound_after_reset();
+    test_candidates();
+    test_search_status();
+    test_search_irq();
+    test_search_curve_access();
+    test_search_commit();
+    test_search_reset();
+
+    check(pop_cycles == data3_access_cycles, $sformatf(
+          "pop pulses %0d, word 3 reads %0d", pop_cycles.size(), data3_access_cycles.size()));
 
     if (errors == 0) begin
       $display("PASS tb_kfs_ctrl");

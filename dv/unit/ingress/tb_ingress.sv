@@ -166,6 +166,10 @@ module tb_ingress;
     $display("vectors: %0d cycles", stimulus.size());
   endtask
 
+  localparam int unsigned CFG_W = $bits(kfs_cfg_t);
+
+  logic [CFG_W-1:0] cfg_random;
+
   task automatic apply(input stimulus_t s);
     adc_x_data = s.x_data;
     adc_y_data = s.y_data;
@@ -177,7 +181,10 @@ module tb_ingress;
     ctrl_ingress_commit_spectrum = s.value[5];
     ctrl_ingress_pps_count = s.value[6][31:0];
     ctrl_ingress_sample_offset = s.value[7][31:0];
-    cfg = kfs_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    // Every field the ingress does not use is random, whatever the width of the set
+    for (int word = 0; word < (CFG_W + 31) / 32; word++)
+      cfg_random = {cfg_random[CFG_W-33:0], $urandom};
+    cfg = cfg_random;
     cfg.source_enable = s.value[8][0];
     cfg.source_tone_step = s.value[9][31:0];
     cfg.source_tone_amplitude = s.value[10][7:0];
