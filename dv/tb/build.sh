@@ -4,14 +4,16 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 log2=${1:-10}
 mode=${2:-rtl}
-units="ingress pfb fft separate stokes sk integrator filterbank dma ctrl top"
-out=$root/build/top/obj_${mode}_${log2}
+units="ingress pfb fft separate stokes sk integrator filterbank dedisp dma ctrl top"
+# KFS_TB_BUILD moves the build folder, so builds of one tree can run side by side
+build_dir=${KFS_TB_BUILD:-$root/build/top}
+out=$build_dir/obj_${mode}_${log2}
 # Netlist mode swaps the modules of KFS_TB_NETLIST_MODULES for KFS_TB_NETLIST_FILES
 netlist_modules=""
 netlist_units=""
 if [ "$mode" = netlist ]; then
   netlist_modules=${KFS_TB_NETLIST_MODULES:?modules to swap}
-  out=$root/build/top/obj_netlist_${KFS_TB_NETLIST_LABEL:-${netlist_modules// /_}}_${log2}
+  out=$build_dir/obj_netlist_${KFS_TB_NETLIST_LABEL:-${netlist_modules// /_}}_${log2}
 fi
 mkdir -p "$out"
 cd "$root"

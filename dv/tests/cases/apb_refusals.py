@@ -6,8 +6,9 @@ def scenario(p):
     p.configure(0, integ_length=64, sk_m=16, fb_enable=1, fb_time_sum=2, fb_shift=12)
 
     # UNMAPPED ADDRESSES
-    p.write(10, 0x0700, 0x1234, error=True)
-    p.read(10, 0x0700, 0, 0, error=True)
+    p.write(10, 0x070C, 0x1234, error=True)
+    p.read(10, 0x070C, 0, 0, error=True)
+    p.read(10, 0x0720, 0, 0, error=True)
     p.read(10, 0x0002, 0, 0, error=True)
     p.write(10, 0x0320, 1, error=True)
     p.read(10, 0x035C + 4, 0, 0, error=True)
