@@ -3,7 +3,9 @@ Formal proofs
 
 We prove the control unit's shadow-register commit and APB progress with
 SymbiYosys, and the DMA's record atomicity and outstanding-write tracking in
-jobs of their own. ``formal/run.sh`` runs every ``formal/*/*.sby`` job,
+jobs of their own. For the transient search we prove that the accumulator
+overlay leaves the filterbank's accesses and records as they are without it,
+and that the candidate queue loses, duplicates and reorders nothing. ``formal/run.sh`` runs every ``formal/*/*.sby`` job,
 keeps the work directories in ``build/formal/`` and exits non-zero unless
 every task ends as its job expects (PASS, or FAIL for a task marked ``expect
 fail``). A task that is undecided or runs past its time limit is a failure.
@@ -11,80 +13,95 @@ fail``). A task that is undecided or runs past its time limit is a failure.
 Jobs
 ----
 
-====================  ==========  ======================  ==========  ===========  ==================
-Job and task          Engine      Kind                    Depth       Time         Result
-====================  ==========  ======================  ==========  ===========  ==================
-ctrl ``prove``        abc pdr     unbounded proof         none        3 min 10 s   PASS
-ctrl ``cover``        smtbmc      reachability            72 cycles   3 min 32 s   PASS, 11 of 11
-                      (yices)                                                      reached
-dma ``write``         smtbmc      unbounded proof,        none        4 min 30 s   PASS
-                      (yices)     4-step induction
-dma ``write_cover``   smtbmc      reachability            24 cycles   1 min 9 s    PASS, 6 of 6
-                      (yices)                                                      reached
-dma ``slot0``         smtbmc      unbounded proof,        none        12 min 7 s   PASS
-                      (bitwuzla)  1-step induction, ring
-                                  0, at most 7 records
-                                  and 7 bursts
-dma ``slot1``         smtbmc      as ``slot0``, ring 1    none        10 min 26 s  PASS
-                      (bitwuzla)
-dma ``system``        abc bmc3    bounded                 28 cycles   6 min 33 s   PASS
-record ``chain0``     smtbmc      as ``slot0``, slot      none        5 min 49 s   PASS
-                      (bitwuzla)  invariants assumed
-record ``chain1``     smtbmc      as ``chain0``, ring 1   none        5 min 21 s   PASS
-                      (bitwuzla)
-record ``burst0``     smtbmc      as ``chain0``, chain    none        6 min 21 s   PASS
-                      (bitwuzla)  assumed
-record ``burst1``     smtbmc      as ``burst0``, ring 1   none        5 min 52 s   PASS
-                      (bitwuzla)
-record ``words0``     smtbmc      as ``burst0``, bursts   none        8 min 18 s   PASS
-                      (bitwuzla)  assumed
-record ``words1``     smtbmc      as ``words0``, ring 1   none        7 min 41 s   PASS
-                      (bitwuzla)
-reach ``reach0``      smtbmc      reachability under the  40 cycles   11 min 36 s  PASS, 1 of 1
-                      (bitwuzla)  assumptions of                                   reached
-                                  ``words0``
-reach ``reach1``      smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 s  PASS, 1 of 1
-                      (bitwuzla)                                                   reached
-pair ``slot``         smtbmc      unbounded proof,        none        7 min 53 s   PASS
-                      (bitwuzla)  1-step induction, both
-                                  rings of ``kfs_dma``,
-                                  at most 7 records per
-                                  ring and 7 bursts
-pair ``chain0``       smtbmc      as ``chain0``, both     none        2 min 34 s   PASS
-                      (bitwuzla)  rings, ``slot``
-                                  assumed
-pair ``chain1``       smtbmc      as pair ``chain0``,     none        2 min 50 s   PASS
-                      (bitwuzla)  ring 1
-pair ``burst0``       smtbmc      as ``burst0``, both     none        50 s         PASS
-                      (bitwuzla)  rings, ``slot``
-                                  assumed
-pair ``burst1``       smtbmc      as pair ``burst0``,     none        42 s         PASS
-                      (bitwuzla)  ring 1
-pair ``words0``       smtbmc      as ``words0``, both     none        1 min 35 s   PASS
-                      (bitwuzla)  rings, ``slot``
-                                  assumed
-pair ``words1``       smtbmc      as pair ``words0``,     none        1 min 30 s   PASS
-                      (bitwuzla)  ring 1
-pair ``reach0``       smtbmc      reachability under the  40 cycles   9 min 27 s   PASS, 3 of 3
-                      (bitwuzla)  assumptions of pair                              reached
-                                  ``words0``
-pair ``reach1``       smtbmc      as pair ``reach0``,     40 cycles   6 min 31 s   PASS, 3 of 3
-                      (bitwuzla)  ring 1                                           reached
-table ``pfb``         abc pdr     unbounded proof         none        3 s          PASS
-table ``filterbank``  abc pdr     unbounded proof         none        3 s          PASS
-table ``ingress``     abc pdr     unbounded proof         none        4 s          PASS
-table ``cover``       smtbmc      reachability, the       16 cycles   7 s          PASS, 14 of 14
-                      (yices)     three units on one                               reached
-                                  request
-====================  ==========  ======================  ==========  ===========  ==================
+========================  ==========  ======================  ==========  ===========  ==================
+Job and task              Engine      Kind                    Depth       Time         Result
+========================  ==========  ======================  ==========  ===========  ==================
+ctrl ``prove``            abc pdr     unbounded proof         none        3 min 10 s   PASS
+ctrl ``cover``            smtbmc      reachability            72 cycles   3 min 32 s   PASS, 11 of 11
+                          (yices)                                                      reached
+dma ``write``             smtbmc      unbounded proof,        none        4 min 30 s   PASS
+                          (yices)     4-step induction
+dma ``write_cover``       smtbmc      reachability            24 cycles   1 min 9 s    PASS, 6 of 6
+                          (yices)                                                      reached
+dma ``slot0``             smtbmc      unbounded proof,        none        12 min 7 s   PASS
+                          (bitwuzla)  1-step induction, ring
+                                      0, at most 7 records
+                                      and 7 bursts
+dma ``slot1``             smtbmc      as ``slot0``, ring 1    none        10 min 26 s  PASS
+                          (bitwuzla)
+dma ``system``            abc bmc3    bounded                 28 cycles   6 min 33 s   PASS
+record ``chain0``         smtbmc      as ``slot0``, slot      none        5 min 49 s   PASS
+                          (bitwuzla)  invariants assumed
+record ``chain1``         smtbmc      as ``chain0``, ring 1   none        5 min 21 s   PASS
+                          (bitwuzla)
+record ``burst0``         smtbmc      as ``chain0``, chain    none        6 min 21 s   PASS
+                          (bitwuzla)  assumed
+record ``burst1``         smtbmc      as ``burst0``, ring 1   none        5 min 52 s   PASS
+                          (bitwuzla)
+record ``words0``         smtbmc      as ``burst0``, bursts   none        8 min 18 s   PASS
+                          (bitwuzla)  assumed
+record ``words1``         smtbmc      as ``words0``, ring 1   none        7 min 41 s   PASS
+                          (bitwuzla)
+reach ``reach0``          smtbmc      reachability under the  40 cycles   11 min 36 s  PASS, 1 of 1
+                          (bitwuzla)  assumptions of                                   reached
+                                      ``words0``
+reach ``reach1``          smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 s  PASS, 1 of 1
+                          (bitwuzla)                                                   reached
+pair ``slot``             smtbmc      unbounded proof,        none        7 min 53 s   PASS
+                          (bitwuzla)  1-step induction, both
+                                      rings of ``kfs_dma``,
+                                      at most 7 records per
+                                      ring and 7 bursts
+pair ``chain0``           smtbmc      as ``chain0``, both     none        2 min 34 s   PASS
+                          (bitwuzla)  rings, ``slot``
+                                      assumed
+pair ``chain1``           smtbmc      as pair ``chain0``,     none        2 min 50 s   PASS
+                          (bitwuzla)  ring 1
+pair ``burst0``           smtbmc      as ``burst0``, both     none        50 s         PASS
+                          (bitwuzla)  rings, ``slot``
+                                      assumed
+pair ``burst1``           smtbmc      as pair ``burst0``,     none        42 s         PASS
+                          (bitwuzla)  ring 1
+pair ``words0``           smtbmc      as ``words0``, both     none        1 min 35 s   PASS
+                          (bitwuzla)  rings, ``slot``
+                                      assumed
+pair ``words1``           smtbmc      as pair ``words0``,     none        1 min 30 s   PASS
+                          (bitwuzla)  ring 1
+pair ``reach0``           smtbmc      reachability under the  40 cycles   9 min 27 s   PASS, 3 of 3
+                          (bitwuzla)  assumptions of pair                              reached
+                                      ``words0``
+pair ``reach1``           smtbmc      as pair ``reach0``,     40 cycles   6 min 31 s   PASS, 3 of 3
+                          (bitwuzla)  ring 1                                           reached
+table ``pfb``             abc pdr     unbounded proof         none        3 s          PASS
+table ``filterbank``      abc pdr     unbounded proof         none        3 s          PASS
+table ``ingress``         abc pdr     unbounded proof         none        4 s          PASS
+table ``cover``           smtbmc      reachability, the       16 cycles   7 s          PASS, 14 of 14
+                          (yices)     three units on one                               reached
+                                      request
+table ``curve``           abc pdr     unbounded proof         none        1 s          PASS
+table ``curve_cover``     smtbmc      reachability            16 cycles   1 s          PASS, 5 of 5
+                          (yices)                                                      reached
+dedisp ``port``           abc pdr     unbounded proof         none        6 s          PASS
+dedisp ``miter``          abc pdr     unbounded proof, two    none        1 min        PASS
+                                      filterbanks
+dedisp ``data``           smtbmc      unbounded proof,        none        2 s          PASS
+                          (yices)     12-step induction
+dedisp ``data_cover``     smtbmc      reachability            170 cycles  4 min 6 s    PASS, 8 of 8
+                          (yices)                                                      reached
+dedisp ``queue``          smtbmc      unbounded proof,        none        3 s          PASS
+                          (bitwuzla)  6-step induction
+dedisp ``queue_cover``    smtbmc      reachability            72 cycles   38 s         PASS, 8 of 8
+                          (yices)                                                      reached
+========================  ==========  ======================  ==========  ===========  ==================
 
-``formal/run.sh`` starts the six jobs together, each with its own 60-minute
+``formal/run.sh`` starts the seven jobs together, each with its own 60-minute
 limit, and sby runs at most two processes of one job at a time (``sby -j 2``,
-``FORMAL_JOBS``), so the whole run uses at most twelve. The times in the table
+``FORMAL_JOBS``), so the whole run uses at most fourteen. The times in the table
 for ``dma``, ``record`` and ``reach`` come from an earlier run of ``make ci``,
 in which those jobs and ``ctrl`` ran one after another and took 40 minutes 46
 seconds. The ``pair`` and ``table`` times come from runs of those
-jobs alone, given in their sections. Each is the elapsed time sby reports
+jobs alone, given in their sections, and the ``dedisp`` times and those of
+the two curve tasks from the runs under Transient search harnesses. Each is the elapsed time sby reports
 for the task, so it includes building the model and waiting for a slot. The
 ``reach`` tasks take the longest, because the search unrolls the whole
 one-ring model 37 times, so they are a job of their own.
@@ -137,7 +154,10 @@ Control harness
 10. Only the PPS checker's sample offset depends on the size, and no property
 reads it. The statistics events, FFT overflow, DMA head, interrupt and event
 inputs are tied to zero because no property reads the counters or the
-interrupt. Every other input is free, with these assumptions:
+interrupt. The inputs from the transient search (queue head and level, the
+candidate, drop and refusal events, SEARCHING and REASON) are free instead.
+That is the stronger choice and costs nothing, because no property reads
+them. Every other input is free, with these assumptions:
 
 * The harness starts in reset. After that ``rst_n`` is free, so a reset can
   fall in any cycle, in the middle of an access or of a commit.
@@ -148,7 +168,8 @@ interrupt. Every other input is free, with these assumptions:
   The control unit decodes the address in the setup cycle, so an access
   without one is outside APB4 and outside the proof.
 * A unit answers only a request with its own table id. It may answer late or
-  never.
+  never. This holds for all four answer ports, the search's
+  ``dedisp_ctrl_table_rsp`` for ``TABLE_SEARCH_CURVE`` included.
 
 The chain inputs (``ingress_ctrl_running``, ``ingress_ctrl_spectrum``,
 ``ingress_ctrl_commit_taken``, both config counts and ``chain_busy``) and the
@@ -247,6 +268,14 @@ change of ``cfg`` while the bank tracks the shadows.
 
 Findings
 --------
+
+When the search registers were added, the harness still took SEARCH_CURVE
+data (0x061C) for a register, and the proof failed ``register_access_no_wait``
+on an access that waited for the curve's answer. The harness now treats the
+data registers of all four windows as table data, and its shadow range ends
+at SEARCH_THRESHOLD (0x0144). Both tasks pass again, the proof in 64 s and
+the cover task in 12 s with 11 of 11 reached, each run alone beside
+simulation builds.
 
 The first proof run failed ``misaligned_refused``. A table data access at an
 address with bits [1:0] not zero (a write to 0x060E, for example) went to the
@@ -741,21 +770,24 @@ Limits
 Table port harnesses
 --------------------
 
-Three units answer the table port: ``kfs_pfb`` for ``TABLE_PFB_COEF``
+Four units answer the table port: ``kfs_pfb`` for ``TABLE_PFB_COEF``
 (``kfs_pfb_memory``), ``kfs_filterbank`` for ``TABLE_FB_GAIN``
-(``kfs_filterbank_table``) and ``kfs_ingress`` for ``TABLE_HISTOGRAM``
-(``kfs_ingress_histogram``). The ``table`` job proves for each of them,
-unbounded, that every request addressed to the unit is answered once, with
-its own tag, while it is still on the port and within a fixed number of
-cycles. ``formal/table/kfs_table_formal_pfb.sv``,
+(``kfs_filterbank_table``), ``kfs_ingress`` for ``TABLE_HISTOGRAM``
+(``kfs_ingress_histogram``) and the transient search for
+``TABLE_SEARCH_CURVE`` (``kfs_dedisp_curve``). The ``table`` job proves for
+each of them, unbounded, that every request addressed to the unit is answered
+once, with its own tag, while it is still on the port and within a fixed
+number of cycles. ``formal/table/kfs_table_formal_pfb.sv``,
 ``kfs_table_formal_filterbank.sv`` and ``kfs_table_formal_ingress.sv`` hold
 the whole unit at LOG2_POINTS 10 with every input free (sample and frame
-streams, run control, ``cfg``, ``live`` and the test source settings), so the
-unit may be running, stopping, counting a histogram program or sending a
-record in any cycle of an access. The request environment and the tag
+streams, run control, ``cfg``, ``live``, the test source settings and the
+search's overlay request), so the unit may be running, stopping, counting a
+histogram program, sending a record or serving the search in any cycle of an
+access. ``kfs_table_formal_curve.sv`` holds ``kfs_dedisp_curve`` alone at
+LOG2_POINTS 10, described below. The request environment and the tag
 properties are shared in ``kfs_table_formal_port.sv``. The answer bound and
 the single answer are checked by ``rtl/common/kfs_table_answer_checker.sv``,
-which the port harness and the three unit checkers instantiate alike, so the
+which the port harness and the four unit checkers instantiate alike, so the
 proof and the simulation run the same two assertions.
 
 We count cycles from r, the first cycle in which the request is valid
@@ -780,6 +812,10 @@ kfs_ingress     r+4    Sample ingress note, Histogram: no figure. The read is
                        issued in the request's first cycle, and with the
                        three-cycle RAM latency and the registered answer every
                        request, refused or not, is answered in r+4.
+kfs_dedisp      r+8    Transient search note, Delay curve table: a refusal in
+                       r+1, a read in r+5 and a write in r+6, and with one
+                       cycle of wait each for the read and the write behind a
+                       curve read of the search, by r+6 and r+8.
 ==============  =====  ==========================================================
 
 The environment plays control as the Table windows section of the
@@ -804,6 +840,17 @@ simulation (``a_request_held``, ``a_request_drops_after_answer`` and
 ``a_tag_per_access`` in ``rtl/ctrl/kfs_ctrl_checker.sv``). The control proof
 does not cover them.
 
+The curve unit's answer waits only for the search's own curve reads, the
+admission scan and the walk. Restarts (``admit_start``), run ends
+(``admit_abandon``), the loaded settings, ``stopped`` and the state-write
+grant are free, so a scan can start, run or be abandoned in any cycle of an
+access. The walk's reads are free too, under the rule of the Transient search
+note that the search reads the curve RAM on alternate cycles at most. The
+harness assumes that a walk read never follows a curve read of the cycle
+before, never comes with a scan read, and is never followed by a scan read.
+The scan is the unit's own, so the job proves that it keeps the rule by
+itself, and then that the two together do.
+
 ==========================  =================================================  ============================
 Formal property             Rule                                               SVA twin
 ==========================  =================================================  ============================
@@ -813,11 +860,17 @@ Formal property             Rule                                               S
                             unit's own table id                                ``a_done_answers_own_request``
 ``answer_tag``              done carries the tag of the request on the port    ``a_done_tag_current``
 ``a_answer_once``           at most one done per request                       the same assertion
+``scan_alternate``          the admission scan never reads the curve RAM in    ``a_curve_alternate``
+                            two cycles running (curve unit only)
+``search_alternate``        scan and walk together never read it in two        ``a_curve_alternate``
+                            cycles running (curve unit only)
 ==========================  =================================================  ============================
 
 The twins of the tag properties are in the unit checkers
-(``rtl/pfb/kfs_pfb_checker.sv``, ``rtl/filterbank/kfs_filterbank_checker.sv``
-and ``rtl/ingress/kfs_ingress_checker.sv``). The shared module writes each of
+(``rtl/pfb/kfs_pfb_checker.sv``, ``rtl/filterbank/kfs_filterbank_checker.sv``,
+``rtl/ingress/kfs_ingress_checker.sv`` and, for the curve,
+``a_curve_done_answers_own_request`` in ``rtl/dedisp/kfs_dedisp_checker.sv``,
+which the top-level testbench binds). The shared module writes each of
 its rules as a clocked assertion of one expression, because Yosys reads no
 implication. The filterbank unit test reaches writes answered in r+7 and
 fails if none is. An answer in r+8 needs a frame that starts a few cycles
@@ -837,7 +890,9 @@ cycle of its bound, a read and a refusal answered, a write answered without
 error (not for the histogram, which refuses every write), and the answer of a
 request that starts two cycles after the one before was taken, sooner than
 control can send it. The filterbank's answer at r+8 is reached at
-step 13.
+step 13. The ``curve_cover`` task reaches the same five points for the curve
+alone within 16 cycles, its answer at r+8 at step 9, a write whose read and
+write each wait behind a curve read of the search.
 
 Checks that the proofs can fail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -854,6 +909,14 @@ all three units answer after it has gone (``answer_only_own_valid``).
 Control withdraws a request early only at a reset, which resets the units
 too.
 
+For the curve we ran three more trials in scratch copies, and each failed.
+With the bound at r+7, ``a_answer_in_bound`` fails at step 16. With the walk
+free to read in the cycle after a curve read, ``search_alternate`` fails at
+step 1, and with that property taken out as well, ``a_answer_in_bound``
+fails at step 12, so the bound rests on the alternate-cycle rule. With the
+scan reading on every cycle of its pass (``scan_read`` without the phase
+bit), ``scan_alternate`` fails at step 4.
+
 ``formal/run.sh`` picks up the job with the others. In a copy of the tree
 holding only this job, it passed all four tasks, printed ``FAIL table
 filterbank`` and exited with 1 with the filterbank bound at r+7, and failed
@@ -869,7 +932,9 @@ unit, so the model keeps 99 flops for the PFB, 314 for the filterbank and
 92 for the ingress, harness included. The RAMs, the datapaths and the
 histogram program fall outside it, and only the filterbank's gain-read
 schedule, which must never read the table RAM in two cycles running, takes
-part in its proof.
+part in its proof. The ``curve`` and ``curve_cover`` tasks take about one
+second each, run alone beside simulation builds at a load average of 15 to
+20.
 
 Limits
 ~~~~~~
@@ -883,3 +948,283 @@ Limits
   channels and a beat carries at most four.
 * The environment keeps control's request protocol. A unit that sees a
   request withdrawn early, other than by a reset, may answer after it.
+
+Transient search harnesses
+--------------------------
+
+The ``dedisp`` job (``formal/dedisp/dedisp.sby``) proves the overlay port of
+the filterbank accumulator and the candidate queue, at LOG2_POINTS 10. Its
+harnesses are ``kfs_dedisp_formal_overlay.sv`` (one filterbank with a free
+search requester), ``kfs_dedisp_formal_miter.sv`` (two filterbanks, one with
+the requester and one without) and ``kfs_dedisp_formal_queue.sv``. The curve
+window of the search is a unit of the ``table`` job (Table port harnesses).
+Every harness starts in reset, and ``rst_n`` is free after that.
+
+Overlay port
+~~~~~~~~~~~~
+
+In the ``port`` and ``miter`` tasks the requester is free in every field and
+every cycle, and so are ``cfg``, the Stokes I values and the table requests.
+The ``port`` task keeps one input rule, the frame form of the stream
+convention: a frame has N/8 beats with frame_start on the first and frame_end
+on the last, valid is high only inside a frame, a frame breaks only by the
+loss of valid, and the next frame after a broken one starts 25 cycles or more
+after the first cycle without valid (Filterbank note, Records). The
+``miter`` task needs no input rule at all.
+
+==========================  =================================================  ================================
+Formal property             Rule                                               SVA twin
+==========================  =================================================  ================================
+``grant_requested``         a grant answers a valid request                    ``a_overlay_requested``
+``grant_no_datapath``       no grant in a cycle with a datapath read or write  ``a_overlay_no_datapath_cycle``
+                            of the accumulator
+``grant_open``              a grant only while the loaded ``fb_enable`` is 1,  ``a_overlay_open``
+                            the loaded c is 4 or more and the cycle is not a
+                            run end E (settings rebuilt from the input)
+``free_cycle_granted``      every request in such a cycle without a datapath   ``a_overlay_free_cycle_granted``
+                            access is granted
+``port_datapath_read``      a datapath read drives the RAM port with a read    none
+                            of the datapath's word
+``port_datapath_write``     a datapath write drives it with the datapath's     none
+                            word and data
+``port_grant``              a grant drives it with the request's direction,    none
+                            word and, for a write, data
+``port_idle``               the RAM is not enabled in any other cycle          none
+``read_data_valid``         ``rdata_valid`` comes exactly three cycles after   ``a_overlay_read_data``
+                            a granted read
+==========================  =================================================  ================================
+
+The twins are in ``rtl/filterbank/kfs_filterbank_checker.sv``, which the
+filterbank unit testbench binds. The checker sees the datapath's read and
+write strobes but not the RAM port, so the four port properties have no twin.
+
+The ``miter`` task puts two copies of ``kfs_filterbank`` on the same inputs,
+one with the free requester and one with the request tied off, and proves
+that in every cycle both make the same accumulator reads and writes at the
+same words, the same gain-table accesses at the same words, the same table
+answers (done, error and tag), the same record control (valid, start, end,
+abort and length), the same control of the value tap (valid, group, record
+marks, close, restart, run_end and abort), the same ``filterbank_busy`` and
+configuration count, and that the copy without a requester never sees a
+grant or read data. Data are left out, because they come out of the RAMs and
+the two copies start with RAM contents of their own. The two filterbanks are
+not one design, so the miter has no twin.
+
+Search data
+~~~~~~~~~~~
+
+The ``data`` task proves that the datapath never reads an accumulator word
+whose latest write was a search write. The harness follows one word, a free
+constant. A granted search write marks it, a datapath write clears the mark,
+and ``datapath_reads_own_word`` asserts that no datapath read of the word
+comes while it is marked. The word starts unmarked, because what it holds
+after power-up is never read, as the invariants below show. Besides the frame
+form of the ``port`` task, the search keeps two rules of the Transient search
+note (Overlay port use), which the harness assumes:
+
+* a request addresses a word from N/256 to N/16 - 1,
+* no request comes in the cycle of a restart mark on
+  ``filterbank_dedisp_value`` or in the cycle after it.
+
+The proof is a 12-step induction with these invariants, all asserted. A
+frame of c touches word w when the unit is enabled and w < N/(16C), and its
+beat 2C(w + 1) - 1 completes the word.
+
+=============================  ===============================================================
+Invariant                      Rule
+=============================  ===============================================================
+``watched_read_timing``        a datapath read of w comes exactly four cycles after the beat
+                               that completes w in a frame that is not the first of its record
+``watched_write_timing``       a datapath write of w comes exactly nine cycles after that beat
+                               in a frame that is not the last of its record
+``later_frame_after_write``    a frame after the first of a record that touches w follows a
+                               write beat of w in the same record
+``first_frame_after_write``    a frame that touches w and is not the last has passed its write
+                               beat once its beat count is past it or the frame has ended
+``marked_word_written_soon``   a marked word in a record that has passed its write beat has a
+                               datapath write of it on the way
+``search_region_only``         only a word of the search region is ever marked
+``beat_count``                 the unit's beat counter follows the input's beats
+``frame_settings``             the frame context holds the loaded settings
+``first_frame``                the context marks the first frame of a record exactly at
+                               spectrum index 0
+``last_frame``                 and the last exactly at index S - 1
+``spectrum_in_record``         the spectrum index stays below S
+``channels_clamped``           the loaded c is at most 6
+``nothing_loaded``             before the first restart, context and settings are 0
+=============================  ===============================================================
+
+The first three are the Filterbank note's claim that a record reads only
+words it has written earlier in the same record, so the RAM contents after
+reset never reach a record. Together with the ``port`` and ``miter`` tasks
+they give the overlay's whole effect on the filterbank: the datapath makes
+the same accesses in the same cycles as without the search, each drives the
+RAM port as it would alone, and every word it reads was last written by
+itself. So its records and table answers are those of a filterbank without
+the search. No property of this task has a twin, because the search rules
+and the followed word live in the harness. The search rules are asserted in
+simulation by ``a_request_in_region`` and ``a_request_in_run`` in
+``rtl/dedisp/kfs_dedisp_checker.sv``, but ``a_request_in_run`` does not
+exclude the cycle after a restart mark, which the note asks for and this
+proof needs (see Findings below).
+
+The ``data_cover`` task reaches, under the same assumptions and within 170
+cycles, a granted write in the third cycle after a restart mark, the read
+data of a granted read, a request refused for a datapath write and one
+refused in a cycle E, the datapath writing a word that the search wrote, the
+same while the loaded C is 16 or more (step 133), and a datapath read of a
+word that the search wrote earlier and the datapath wrote since (step
+147).
+
+Candidate queue
+~~~~~~~~~~~~~~~
+
+The queue harness drives ``kfs_dedisp_queue`` with a free push, a free
+128-bit entry and a free pop. A pop is the access cycle of an APB read of
+CANDIDATE_DATA3, and a register access completes in its first access cycle
+with a setup cycle before the next, so the harness assumes that pops never
+come in two cycles running. It keeps its own level from the rules of the
+Transient search note (a push is accepted when the level is below 64 or a
+pop comes in the same cycle, a pop needs a level of 1 or more) and follows
+one accepted push, chosen freely, with its entry and its position behind the
+head. Every pop lowers the position by one, and the pop at position 0 takes
+the entry out.
+
+=============================  =================================================  ============================
+Formal property                Rule                                               SVA twin
+=============================  =================================================  ============================
+``level_count``                CANDIDATE_LEVEL equals accepted pushes less pops   ``a_level``
+``level_max``                  the level is at most 64                            ``a_level``
+``accept_event``               the candidate event marks exactly the accepted     ``a_candidate_event``
+                               pushes
+``drop_event``                 the drop event marks exactly the refused pushes    ``a_drop_only_full``
+``drop_only_full``             a drop comes only with 64 entries and no pop       ``a_drop_with_full_queue``
+``empty_head_zero``            the head reads 0 while the queue is empty          ``a_head``
+``followed_in_queue``          the followed entry stays in the queue until its    ``a_head``
+                               pop
+``followed_at_head``           at position 0 the head is the followed entry, in   ``a_head``
+                               every cycle
+``no_read_of_written_word``    the array is never read at the word written in     none
+                               the same cycle, which the macros leave undefined
+=============================  =================================================  ============================
+
+Because the followed push may be any accepted push, the k-th pop returns the
+k-th accepted push for every k, so the queue loses, duplicates and reorders
+nothing. The twins are in ``rtl/dedisp/kfs_dedisp_checker.sv``, whose shadow
+queue compares the head with the expected entry in every cycle. The
+top-level testbench binds it.
+
+The proof is a 6-step induction. Its invariants place the followed entry in
+the array (or on the write port in the cycle after its push), in one of the
+three read stages or in its prefetch slot, by the queue's own fetch and bypass
+decisions, and relate the pointers: the tail is the head plus the level, the
+fetch pointer is the head plus the entries ahead, at most four are ahead and
+at least one while the queue holds any, the head entry is always in its slot,
+and no read refills a slot that holds the followed entry. They are facts of
+the harness and have no twin. With abc pdr and no invariants the task gave
+no answer in 15 minutes.
+
+The ``queue_cover`` task reaches within 65 cycles a full queue, a drop, a
+push and a pop in one cycle with 64 entries and with one, a pop of an empty
+queue, the followed entry popped with four entries prefetched, a followed
+entry at position 63, and an entry that came through the array popped by the
+second of two pops on consecutive APB accesses.
+
+Checks that the proofs can fail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran each of these in a scratch copy, and none passed.
+
+* Overlay grant without the datapath-write term: ``grant_no_datapath`` and
+  ``port_grant`` fail at step 11. Grant without the run-end term:
+  ``grant_open`` fails at step 2.
+* Accumulator write enable taken from the request without its grant:
+  ``port_datapath_read`` fails at step 136, a datapath read turned into a
+  write. (Swapping the order of the address multiplexer passes, and is
+  equivalent because a grant never meets a datapath read.)
+* A granted read that also sets the datapath's r1 valid bit: the miter
+  fails ``same_busy_and_count`` at step 6.
+* The first frame of a record not writing the accumulator:
+  ``watched_write_timing`` fails at step 11.
+* The harness mark not cleared by a datapath write: the ``data`` induction
+  fails on ``marked_word_written_soon``.
+* The rule on restart marks dropped: the ``data`` induction fails on
+  ``datapath_reads_own_word``, and a bounded run (abc bmc3, 280 cycles)
+  reaches a real failure at step 260 (Findings).
+* The push acceptance without its pop term: the ``queue`` induction fails on
+  ``accept_event``, ``drop_event`` and ``drop_only_full``.
+* Pops allowed in consecutive cycles: the ``queue`` induction fails on
+  ``followed_head_in_slot`` and ``followed_at_head``, and a bounded run of 16
+  cycles fails ``followed_head_in_slot`` at step 10.
+
+A failed induction leaves a task UNKNOWN, which ``formal/run.sh`` reports as
+a failure like FAIL.
+
+Findings
+~~~~~~~~
+
+The proofs found no fault in the filterbank or the queue, but three of the
+rules they rest on are worth stating.
+
+* The search's rule against requests in the cycle of a restart mark and in
+  the cycle after it is needed, not only convenient. In the bounded run
+  without it, a record of C = 4 and S = 2 ends at a commit to C = 16 in cycle
+  E (step 257). A search write to word 15 is granted in E + 1, and the old
+  record's last frame reads word 15 in E + 3, the fourth cycle after its
+  frame_end. A grant in E + 2 would reach the same read. ``a_request_in_run``
+  in ``kfs_dedisp_checker`` refuses a request in E + 1, because the run_end
+  mark falls there, but not in E + 2.
+* The run before a restart still writes the accumulator for eight cycles
+  after it. A frame that is not the last of its record and ends in
+  E_r - 1 has its last write in E_r + 8, and at C below 16 that word may lie
+  in the search region. The note lets the search request from E_r + 3, and
+  ``data_cover`` reaches such an overwrite at step 133 (a commit from C = 1
+  to C = 16 in step 129, a search write of word 61 granted in 132 and the old
+  record's write of word 61 in 133). The search's first write of a run is a
+  value-store write after the first ``record_start`` beat or a word A write
+  after the verdict, both far later, so no search data are lost, but the
+  rule of the note alone does not exclude it.
+* The overlay port needs the frame form of the input. With frames cut short
+  by early frame_starts, a datapath read and write of the accumulator meet in
+  one cycle and the read is lost, which the first run of ``port`` showed at
+  step 11. The stream convention excludes it, and the SK unit never sends
+  such frames.
+* The queue needs pops at least two cycles apart, which APB gives. With pops
+  in consecutive cycles an entry fetched from the array becomes the head
+  while still in a read stage.
+
+Run time
+~~~~~~~~
+
+The times in the jobs table come from single-task runs of ``sby -f -j 1``
+on the development machine, beside simulation builds at a load average of
+15 to 20. The ``miter`` task keeps the control of both filterbanks, and
+abc pdr closes it in about one minute. The ``data`` induction needs no more
+than 12 steps because its invariants pin every long-lived state, and the
+pipeline between the input and the RAM port is nine cycles deep. The cover
+tasks take most of the job's time, ``data_cover`` 4 minutes 6 seconds, whose last cover falls at step 147 and
+``queue_cover`` 38 s. Each task needs less than 0.1 GB.
+
+``formal/run.sh`` picks up the job with the others. In a copy of the tree
+holding only the ``ctrl``, ``table`` and ``dedisp`` jobs it passed all 14
+tasks in 5 minutes 31 seconds with the three jobs side by side, beside
+simulation builds, and ``data_cover`` ended the run.
+
+Limits
+~~~~~~
+
+* The proofs run at LOG2_POINTS 10 only. The harness writes its rules and
+  invariants in N, C and the word, so they carry over to other sizes, but no
+  other size was run.
+* The data task follows one word at a time. The word is a free constant, so
+  the result holds for every word.
+* The search rules are assumptions here. Whether ``kfs_dedisp`` keeps them
+  rests on its checker in the top-level tests, which covers the region and
+  the run_end mark but not the cycle after a restart mark.
+* The miter compares control and addresses, not data. That the data agree
+  rests on the data task and on the RAM wrapper returning the word of each
+  read, as its unit test checks.
+* The proofs use the flop model of the RAM wrappers with a read latency of
+  3. The queue's ``no_read_of_written_word`` shows that the queue does not
+  depend on what the register-file macros do for a read of the word written
+  in the same cycle.

@@ -25,7 +25,17 @@ module kfs_ctrl_formal
     // Table answers
     input kfs_table_rsp_t ingress_table_rsp,
     input kfs_table_rsp_t pfb_table_rsp,
-    input kfs_table_rsp_t filterbank_table_rsp
+    input kfs_table_rsp_t filterbank_table_rsp,
+    input kfs_table_rsp_t dedisp_table_rsp,
+
+    // Search status and queue, free because no property reads them
+    input kfs_search_entry_t        dedisp_head,
+    input logic               [6:0] dedisp_level,
+    input logic                     dedisp_candidate_event,
+    input logic                     dedisp_dropped_event,
+    input logic                     dedisp_refused_event,
+    input logic                     dedisp_searching,
+    input kfs_search_reason_e       dedisp_reason
 );
 
   localparam int unsigned WAIT_BOUND = 64;  // wait states of one APB access, the control timeout
@@ -45,6 +55,9 @@ module kfs_ctrl_formal
   logic              [    PPS_COUNT_W-1:0] pps_count;
   logic              [SAMPLE_OFFSET_W-1:0] sample_offset;
   kfs_table_req_t                          table_req;
+  logic                                    dedisp_stopped;
+  logic              [               12:0] dedisp_curve_count;
+  logic                                    dedisp_pop;
 
   kfs_ctrl #(
       .LOG2_POINTS(10)
@@ -95,7 +108,18 @@ module kfs_ctrl_formal
       .dma_ctrl_dropped_event          ('0),
       .dma_ctrl_axi_error_event        (1'b0),
       .dma_ctrl_axi_halted             (1'b0),
-      .chain_busy                      (chain_busy)
+      .chain_busy                      (chain_busy),
+      .ctrl_dedisp_stopped             (dedisp_stopped),
+      .ctrl_dedisp_curve_count         (dedisp_curve_count),
+      .ctrl_dedisp_pop                 (dedisp_pop),
+      .dedisp_ctrl_table_rsp           (dedisp_table_rsp),
+      .dedisp_ctrl_head                (dedisp_head),
+      .dedisp_ctrl_level               (dedisp_level),
+      .dedisp_ctrl_candidate_event     (dedisp_candidate_event),
+      .dedisp_ctrl_dropped_event       (dedisp_dropped_event),
+      .dedisp_ctrl_refused_event       (dedisp_refused_event),
+      .dedisp_ctrl_searching           (dedisp_searching),
+      .dedisp_ctrl_reason              (dedisp_reason)
   );
 
   // Internal state that the properties name
@@ -142,8 +166,8 @@ module kfs_ctrl_formal
   logic [           3:0] pstrb_q;
 
   assign access = apb_psel && apb_penable;
-  assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0134) && (apb_paddr[1:0] == 2'b00);
-  assign table_data_address = (apb_paddr[15:5] == 11'h030) && (apb_paddr[4:3] != 2'd3) && apb_paddr[2]
+  assign shadow_address = (apb_paddr >= 16'h0100) && (apb_paddr <= 16'h0144) && (apb_paddr[1:0] == 2'b00);
+  assign table_data_address = (apb_paddr[15:5] == 11'h030) && apb_paddr[2]
                             && !(apb_pwrite && (apb_pstrb != 4'hF));
 
   always_ff @(posedge clk) begin
@@ -179,9 +203,10 @@ module kfs_ctrl_formal
 
   always_comb begin
     unique case (table_req.table_id)
-      TABLE_PFB_COEF: answer = pfb_table_rsp.done;
-      TABLE_FB_GAIN:  answer = filterbank_table_rsp.done;
-      default:        answer = ingress_table_rsp.done;
+      TABLE_PFB_COEF:     answer = pfb_table_rsp.done;
+      TABLE_FB_GAIN:      answer = filterbank_table_rsp.done;
+      TABLE_HISTOGRAM:    answer = ingress_table_rsp.done;
+      TABLE_SEARCH_CURVE: answer = dedisp_table_rsp.done;
     endcase
   end
 
@@ -189,6 +214,7 @@ module kfs_ctrl_formal
     assume (!pfb_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_PFB_COEF)));
     assume (!filterbank_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_FB_GAIN)));
     assume (!ingress_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_HISTOGRAM)));
+    assume (!dedisp_table_rsp.done || (table_req.valid && (table_req.table_id == TABLE_SEARCH_CURVE)));
   end
 
   // OBSERVERS

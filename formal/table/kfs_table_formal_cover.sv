@@ -25,7 +25,8 @@ module kfs_table_formal_cover
     input kfs_sample_lanes_t   ingress_pfb_x,
     input kfs_sample_lanes_t   ingress_pfb_y,
     input kfs_frame_t          sk_filterbank_frame,
-    input kfs_power_channels_t sk_filterbank_power
+    input kfs_power_channels_t sk_filterbank_power,
+    input kfs_overlay_req_t    dedisp_filterbank_overlay
 );
 
   kfs_table_formal_ingress u_ingress (.*);

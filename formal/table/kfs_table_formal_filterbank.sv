@@ -8,7 +8,8 @@ module kfs_table_formal_filterbank
     input kfs_cfg_t            cfg,
     input kfs_frame_t          sk_filterbank_frame,
     input kfs_power_channels_t sk_filterbank_power,
-    input kfs_table_req_t      table_req
+    input kfs_table_req_t      table_req,
+    input kfs_overlay_req_t    dedisp_filterbank_overlay  // free search requester
 );
 
   localparam int unsigned ANSWER_BOUND = 8;
@@ -20,6 +21,8 @@ module kfs_table_formal_filterbank
   kfs_header_t                           filterbank_dma_header;
   logic             [CONFIG_COUNT_W-1:0] filterbank_ctrl_config_count;
   logic                                  filterbank_busy;
+  kfs_fb_value_t                         filterbank_dedisp_value;
+  kfs_overlay_rsp_t                      filterbank_dedisp_overlay;
 
   kfs_filterbank #(
       .LOG2_POINTS(LOG2_POINTS_MIN)
@@ -35,7 +38,10 @@ module kfs_table_formal_filterbank
       .filterbank_dma_data         (filterbank_dma_data),
       .filterbank_dma_header       (filterbank_dma_header),
       .filterbank_ctrl_config_count(filterbank_ctrl_config_count),
-      .filterbank_busy             (filterbank_busy)
+      .filterbank_busy             (filterbank_busy),
+      .filterbank_dedisp_value     (filterbank_dedisp_value),
+      .dedisp_filterbank_overlay   (dedisp_filterbank_overlay),
+      .filterbank_dedisp_overlay   (filterbank_dedisp_overlay)
   );
 
   // PORT
