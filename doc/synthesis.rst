@@ -172,6 +172,10 @@ Counting bits and area
 - The SRAM check compares the total of logical bits with 44,000,000 bits.
   It needs only the elaborated hierarchy, so it runs even when a unit stops
   later in the flow.
+- ``syn/run_synth.sh --elaborate <units>`` runs slang alone for the units
+  named, which is all the SRAM check needs. The report counts their bits and
+  marks them ``elab``, and it still exits non-zero, because they were not
+  synthesized.
 
 ``make synth`` exits non-zero when a unit fails, a report cannot be read, a
 cross-check disagrees or the total is over the limit.
@@ -191,11 +195,23 @@ run, and ``syn/report.py`` printed the table below from both runs.
 ``syn/report.py`` printed from that run, with the totals summed again. Its
 cells went from 55,026 to 54,968 and its cell area from 8,353.2 to
 8,339.2 µm², which is within the spread from run to run noted below. Its bits
-and macros did not change. The RTL of the other units did not change between
-the runs, so the table is that of the RTL of this tree. Bits are
-logical bits as the RTL declares them, and macro bits are the nominal
-capacity of the stand-in macros that hold them. Cells are standard cells,
-every instance of a kept module counted.
+and macros did not change.
+
+``kfs_filterbank`` and ``kfs_dedisp`` were synthesized after the transient
+search was added, one at a time (``KFS_SYNTH_JOBS=1 syn/run_synth.sh
+kfs_filterbank``, then the same for ``kfs_dedisp``, 148 and 222 seconds, each
+with its largest process at 0.7 GB). Their rows are those that
+``syn/report.py`` printed from these runs, and the totals are the sums of
+the rows. The value tap and the overlay port took the filterbank from 67,564
+to 67,994 cells and from 9,235.6 to 9,279.8 µm², and its bits and macros did
+not change. ``kfs_ctrl`` gained the search registers and the candidate queue
+reads, and it was not synthesized again, so its row is that of the RTL
+before the search. The RTL of the other units did not change, apart from the
+search fields of the shared configuration type, which they do not read.
+
+Bits are logical bits as the RTL declares them, and macro bits are the
+nominal capacity of the stand-in macros that hold them. Cells are standard
+cells, every instance of a kept module counted.
 
 .. list-table::
    :header-rows: 1
@@ -269,10 +285,18 @@ every instance of a kept module counted.
      - 3,145,728
      - 3,186,688
      - 1,152 fakeram7_64x21, 1,024 fakeram7_64x25
-     - 67,564
-     - 9,235.6
+     - 67,994
+     - 9,279.8
      - 133,810.6
-     - 1,131
+     - 148
+   * - ``kfs_dedisp``
+     - 73,728
+     - 73,728
+     - 8 fakeram7_256x32, 2 fakeregfile_64x64
+     - 120,142
+     - 16,379.9
+     - 3,210.5
+     - 222
    * - ``kfs_dma``
      - 786,432
      - 786,432
@@ -290,16 +314,23 @@ every instance of a kept module counted.
      - 0
      - 74
    * - Total
-     - 43,815,040
-     - 44,364,544
-     - 6,094 macros
-     - 1,570,847
-     - 213,393.3
-     - 1,856,279.4
-     - 3,691
+     - 43,888,768
+     - 44,438,272
+     - 6,104 macros
+     - 1,691,419
+     - 229,817.3
+     - 1,859,489.8
+     - 2,930
 
-Logical bits come from the elaborated hierarchy of every unit, and their
-total is 43,815,040 bits against the limit of 44,000,000.
+Logical bits come from the elaborated hierarchy of every unit. We elaborated
+the nine units that were not synthesized again on the RTL of this tree
+(``syn/run_synth.sh --elaborate``), and ``syn/report.py`` then counted all
+eleven. The total is 43,888,768 bits against the limit of 44,000,000, which
+leaves 111,232 bits. The search adds its delay curve (N/64 x 32, 65,536 bits)
+and its candidate queue (64 x 128, 8,192 bits) to the 43,815,040 bits of the
+design without it. Its buffers and per-trial state sit in the filterbank's
+accumulator and add no bits. That report run exits non-zero, as it must,
+because nine units are marked as elaborated only.
 
 The largest shared modules of ``kfs_fft`` are listed below, from the module
 list of the same report. Cells and area are for one instance, submodules
@@ -355,6 +386,12 @@ Notes on the figures:
 - ``kfs_sk`` passes because its packed pipeline copy ``old_q`` stays in
   flops. Its 8-bit mask RAM of 8,192 words takes 128 fakeram7_64x21, which
   hold 172,032 bits for 65,536, because no stand-in shape is narrower.
+- ``kfs_dedisp`` holds its delay curve (2,048 words of two 16-bit entries) in
+  eight fakeram7_256x32 and its candidate queue (64 entries of 128 bits) in
+  two fakeregfile_64x64, so its macros carry no unused bits. The walk
+  (``kfs_dedisp_walk``) takes 60,725 of its 120,142 cells and 8,531.0 of its
+  16,379.9 µm². The boxcar search takes 23,729 cells and the candidate
+  selection 14,765.
 - With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
   capacity and count go to fakeram7_256x32, with half the rows. The FFT's RAM
   delay lines and the integrator RAM use that shape.
@@ -379,6 +416,9 @@ What was not run
   buffered yet. ``make timing`` synthesizes each unit again, builds the fanout
   trees and times it, as the note on timing at 384 MHz describes.
 - The top level is not synthesized as one block, only unit by unit.
+- After the transient search was added, only ``kfs_filterbank`` and
+  ``kfs_dedisp`` were synthesized. The other nine units were elaborated for
+  the bit count and not synthesized again, ``kfs_ctrl`` included.
 - Flat synthesis of the units other than ``kfs_fft`` was not repeated on
   this RTL, so the area that hierarchy costs is not measured.
 - The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which

@@ -114,25 +114,38 @@ lost-record mark was added (``syn/timing_all.sh kfs_integrator``, 97 seconds,
 the header register, and its worst output slack went from 1,061.1 to
 1,083.4 ps (now on ``integrator_busy``).
 
-==================  =======  =====  =======  =======  ==================================================================================
-Unit                Cells    Slack  Input    Output   Worst path
-==================  =======  =====  =======  =======  ==================================================================================
-``kfs_ingress``     26,769   179.5  179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         631,537  161.4  726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
-``kfs_dma``         76,247   118.2  378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
-``kfs_ctrl``        11,302   125.3  151.8    125.3    ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
-``kfs_twiddle``     5,732    555.7  839.1    1,194.6  inside the coarse-fine product
-``kfs_filterbank``  59,636   300.0  678.0    824.7    ``r3_ctx`` to ``u_pack.s1_low``
-``kfs_pfb``         96,282   665.4  859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
-``kfs_separate``    33,799   408.0  408.0    1,174.3  ``fft_separate_frame`` to the held status register
-``kfs_stokes``      67,313   112.8  883.8    1,188.8  stage 1 registers to one partial product of stage 2
-``kfs_sk``          127,737  234.4  445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
-``kfs_integrator``  45,430   456.1  1,142.3  1,083.4  ``release_data_q`` to the header output
-==================  =======  =====  =======  =======  ==================================================================================
+After the transient search was added, ``kfs_dedisp``, ``kfs_filterbank``,
+``kfs_ctrl`` and ``kfs_ingress`` ran one at a time by ``syn/timing_unit.sh``,
+the step that ``make timing`` runs per unit (134, 170, 23 and 34 seconds,
+0.8 GB peak). ``kfs_ctrl`` and ``kfs_ingress`` ran for the check of the new
+links, because a path of the search to control crosses them. The ingress row
+came out unchanged. The rows of the other eight units are from before the
+search, and their RTL did not change with it.
 
-Every unit meets the margin, with no failing endpoint. The worst slack is
-that of ``kfs_stokes``, in its stage 2 partial products, followed by
-``kfs_dma`` and ``kfs_ctrl``.
+==================  =======  ======  =======  =======  ==================================================================================
+Unit                Cells    Slack   Input    Output   Worst path
+==================  =======  ======  =======  =======  ==================================================================================
+``kfs_ingress``     26,769   179.5   179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
+``kfs_fft``         631,537  161.4   726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
+``kfs_dma``         76,247   118.2   378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
+``kfs_ctrl``        12,528   -234.2  -80.8    -234.2   ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
+``kfs_twiddle``     5,732    555.7   839.1    1,194.6  inside the coarse-fine product
+``kfs_filterbank``  60,260   2.8     2.8      2.8      ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
+``kfs_dedisp``      97,684   -53.4   98.8     -53.4    ``u_curve.last_entry_q`` through ``decreasing`` and the value address to ``dedisp_filterbank_overlay``
+``kfs_pfb``         96,282   665.4   859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
+``kfs_separate``    33,799   408.0   408.0    1,174.3  ``fft_separate_frame`` to the held status register
+``kfs_stokes``      67,313   112.8   883.8    1,188.8  stage 1 registers to one partial product of stage 2
+``kfs_sk``          127,737  234.4   445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
+``kfs_integrator``  45,430   456.1   1,142.3  1,083.4  ``release_data_q`` to the header output
+==================  =======  ======  =======  =======  ==================================================================================
+
+``kfs_dedisp`` and ``kfs_ctrl`` miss the margin, as described under Open
+failures below. Every other unit meets it. The filterbank's worst path now
+runs from its frame input to the grant of the overlay port and leaves
+2.8 ps. Its worst path between registers is still ``r3_ctx`` to
+``u_pack.s1_low``, with 317.8 ps. Among the units that pass, the smallest
+slack after the filterbank is that of ``kfs_stokes``, in its stage 2 partial
+products.
 
 ``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
 ingest, on a path from the written-word count (``written_q``) through the
@@ -149,6 +162,39 @@ the same cycles as before.
 ``kfs_fft_cmul`` while each product was formed in one cycle, from the
 registered twiddle copy to the first product register. The products are now
 registered as partial products, as described above.
+
+Open failures
+-------------
+
+Two units miss the margin on the RTL of this tree. Both are to be fixed in
+the RTL, not by a constraint.
+
+- ``kfs_dedisp``, -53.4 ps on one address bit of
+  ``dedisp_filterbank_overlay``, the only failing endpoint. The path starts at
+  ``u_curve.last_entry_q``, compares it with ``first_entry_q`` to form
+  ``decreasing``, selects the walk's value index
+  (``value_words - 1 - value_issued_q`` on a decreasing curve), adds the
+  region start and the slot offset, and passes the request multiplexers of
+  the walk and of the port. It has 33 gates and two buffers, and the compare
+  and the index select take about 580 ps of it. ``decreasing`` only changes when the curve scan
+  ends at a restart, so a registered copy takes the compare out of the path.
+  A value address kept in a register and stepped on each grant would take out
+  the adder as well.
+- ``kfs_ctrl``, -234.2 ps (TNS -1,432.9 ps), on the path from
+  ``u_pps.pps_count_q`` through the increment and the read multiplexer to
+  ``apb_prdata``, which had 125.3 ps before the search registers were added
+  to the read multiplexer. It has 21 gates and 14 buffers, and ABC maps the 32-bit
+  increment as a chain of OR3 gates. The start gating misses as well, by
+  80.8 ps from ``apb_psel`` to ``ctrl_ingress_start``. Registering the
+  incremented count, or the counter inputs of the read multiplexer in the
+  setup phase as the address decode already is, would take the increment out
+  of the access cycle.
+
+An earlier run of ``kfs_dedisp``, on the RTL before a change to the run
+start that does not touch this path, gave -110.5 ps on the same endpoint,
+with five address bits failing, and -22.6 ps into the boxcar running sums
+(``u_boxcar.slot_running_q``), which now have 51.3 ps. The boxcar search is
+therefore close to the margin too.
 
 Paths between units
 -------------------
@@ -205,7 +251,8 @@ from ``kfs_ctrl`` through ``kfs_ingress`` back into ``kfs_ctrl`` (the commit
 match). The check follows them as described.
 
 The table gives the worst link of each group, from the same ``make timing``
-run as the unit rows above. All 69 links pass.
+run as the unit rows above. All 69 links passed in that run, before the
+search was added.
 
 ============================================  =======  ==============================================================================================
 Links                                         Margin   Worst path
@@ -252,6 +299,48 @@ the same figures for the other units can only give these links more margin.
 Paths that go on from ``chain_busy`` through ``kfs_ctrl`` into a third unit
 were not followed, because the other units had no figures in those runs.
 
+The transient search adds 16 links and these paths from an input port to an
+output port:
+
+- ``kfs_filterbank``: ``dedisp_filterbank_overlay`` and
+  ``sk_filterbank_frame`` to ``filterbank_dedisp_overlay``, because a
+  request is granted in its own cycle.
+- ``kfs_dedisp``: ``filterbank_dedisp_value`` to
+  ``dedisp_filterbank_overlay`` (the run end withdraws a request in its own
+  cycle), and ``ctrl_dedisp_pop`` to ``dedisp_ctrl_candidate_event`` and
+  ``dedisp_ctrl_dropped_event`` (a push that meets a pop).
+- ``kfs_ctrl``: ``apb_psel`` and ``apb_penable`` to ``ctrl_dedisp_pop``, and
+  the search status inputs to ``apb_prdata``.
+
+So the overlay request crosses two links in one cycle, from a search register
+through the filterbank's grant back into a search register. We ran
+``syn/timing_links.py`` on the figures of ``kfs_dedisp``,
+``kfs_filterbank``, ``kfs_ctrl`` and ``kfs_ingress`` from the runs above,
+with ``--bound`` for the seven other units from their rows in the table.
+With ``kfs_ctrl`` and ``kfs_ingress`` timed, the bounds form no loop. The
+script checked 85 links and failed on one:
+
+==================================================  =======  ==========================================================================
+Links                                               Margin   Worst path
+==================================================  =======  ==========================================================================
+Overlay request, ``kfs_dedisp`` to the filterbank   -85.2    ``u_curve.last_entry_q``, request, filterbank grant, a search register
+``filterbank_busy`` to ``chain_busy``               425.4    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
+Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           479.5    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
+Value tap, the filterbank to ``kfs_dedisp``         522.9    value register, run end, request, filterbank grant, a search register
+Queue head and search status read by control        556.0    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+``sk_filterbank_frame`` to the filterbank           773.3    ``kfs_sk`` bound, filterbank grant, a search register
+Overlay answer, the filterbank to ``kfs_dedisp``    798.0    ``filterbank_dedisp_overlay`` register to a search register
+Search events to the statistics counters            1,194.3  ``dedisp_ctrl_dropped_event`` register to a ``kfs_ctrl`` register
+Curve table answers                                 1,481.5  ``dedisp_ctrl_table_rsp`` register to a ``kfs_ctrl`` register
+Configuration and table requests to ``kfs_dedisp``  1,724.6  ``ctrl_units_table_req`` register to a search register
+==================================================  =======  ==========================================================================
+
+The failing link continues the path that fails inside ``kfs_dedisp``, so the
+changes listed under Open failures shorten it as well. The filterbank's links
+to the DMA have 1,038.6 ps or more. The seven bounds are taken from runs
+before the search, on RTL that the search did not change, and ``kfs_ctrl``
+itself fails inside the unit, as described above.
+
 Not measured
 ------------
 
@@ -263,4 +352,7 @@ Not measured
 - The top level is not timed as one block. Its paths between units are
   covered by the check above, with an estimate of 25 ps per gate level for
   the logic of ``kfs_top``.
+- After the transient search was added, only ``kfs_dedisp``,
+  ``kfs_filterbank``, ``kfs_ctrl`` and ``kfs_ingress`` were timed again, and
+  ``make timing`` was not run over every unit.
 

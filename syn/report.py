@@ -20,6 +20,7 @@ UNITS = [
     "kfs_sk",
     "kfs_integrator",
     "kfs_filterbank",
+    "kfs_dedisp",
     "kfs_dma",
     "kfs_ctrl",
 ]
@@ -306,6 +307,10 @@ def unit_result(unit, limit_bits):
     if "logical_bits" not in result:
         result["errors"].append("no elaborated hierarchy")
         return result
+    if (work / "elaborated_only").exists():
+        result["elaborated_only"] = True
+        result["errors"].append("elaborated only, not synthesized")
+        return result
 
     base = f"asap7/{unit}/base"
     stat_file = work / "reports" / base / "synth_stat.txt"
@@ -386,7 +391,8 @@ def main():
                 totals[key] += result[key]
             totals["macro_count"] += sum(result["macro_counts"].values())
         else:
-            lines.append(f"{result['unit']:<16}{'FAILED':<8}{bits:>14}{'-':>14}{'-':>10}{'-':>15}"
+            state = "elab" if result.get("elaborated_only") else "FAILED"
+            lines.append(f"{result['unit']:<16}{state:<8}{bits:>14}{'-':>14}{'-':>10}{'-':>15}"
                          f"{'-':>16}{wall:>8}")
         totals["logical_bits"] += result.get("logical_bits", 0)
     lines.append("-" * len(header))
@@ -409,8 +415,8 @@ def main():
     # SRAM limit on the logical bits of every unit
     if any("logical_bits" not in r for r in results):
         failed = True
-        lines.append(f"SRAM check FAILED: a unit did not elaborate, so the total against "
-                     f"{SRAM_LIMIT_BITS:,} bits is incomplete")
+        lines.append(f"SRAM check FAILED: a unit has no elaborated hierarchy or its report "
+                     f"failed, so the total against {SRAM_LIMIT_BITS:,} bits is incomplete")
     elif totals["logical_bits"] > SRAM_LIMIT_BITS:
         failed = True
         lines.append(f"SRAM check FAILED: {totals['logical_bits']:,} logical bits exceed "

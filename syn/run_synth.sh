@@ -7,7 +7,7 @@ cd "$root"
 export TMPDIR=/tmp
 export FLOW_HOME="${FLOW_HOME:-/opt/orfs/flow}"
 
-all_units="kfs_fft kfs_separate kfs_integrator kfs_pfb kfs_filterbank kfs_sk kfs_stokes kfs_dma kfs_ingress kfs_ctrl"
+all_units="kfs_fft kfs_separate kfs_integrator kfs_pfb kfs_filterbank kfs_sk kfs_stokes kfs_dma kfs_ingress kfs_ctrl kfs_dedisp"
 log2_points="${KFS_LOG2_POINTS:-17}"
 jobs="${KFS_SYNTH_JOBS:-2}"
 time_limit="${KFS_SYNTH_TIMEOUT:-3600}"
@@ -88,7 +88,9 @@ run_unit() {
     --ast-json "$work/hierarchy.json" > "$work/slang.log" 2>&1
   status=$?
 
-  if [ "$status" -eq 0 ]; then
+  if [ "$status" -eq 0 ] && [ "$elaborate_only" = 1 ]; then
+    touch "$work/elaborated_only"
+  elif [ "$status" -eq 0 ]; then
     flow "$unit" "$top_params" "${files[@]}" synth > "$work/flow.log" 2>&1
     status=$?
   fi
@@ -96,13 +98,23 @@ run_unit() {
   end=$(date +%s)
   echo "$status" > "$work/status"
   echo "$((end - start))" > "$work/wall_seconds"
-  if [ "$status" -eq 0 ]; then
+  if [ "$status" -eq 0 ] && [ "$elaborate_only" = 1 ]; then
+    echo "$unit: elaborated in $((end - start)) s, not synthesized"
+  elif [ "$status" -eq 0 ]; then
     echo "$unit: synthesized in $((end - start)) s"
   else
     echo "$unit: FAILED with status $status after $((end - start)) s (see build/synth/$unit)"
   fi
   return "$status"
 }
+
+# The SRAM count needs only the elaborated hierarchy, so --elaborate stops
+# after slang. The report still fails for a unit that was not synthesized.
+if [ "${1:-}" = "--elaborate" ]; then
+  export KFS_SYNTH_ELABORATE_ONLY=1
+  shift
+fi
+elaborate_only="${KFS_SYNTH_ELABORATE_ONLY:-0}"
 
 if [ "${1:-}" = "--one" ]; then
   run_unit "$2"

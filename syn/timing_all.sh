@@ -4,7 +4,7 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 cd "$root"
 
-all_units="kfs_fft kfs_separate kfs_pfb kfs_sk kfs_integrator kfs_filterbank kfs_dma kfs_stokes kfs_ingress kfs_twiddle kfs_ctrl"
+all_units="kfs_fft kfs_separate kfs_pfb kfs_sk kfs_integrator kfs_filterbank kfs_dedisp kfs_dma kfs_stokes kfs_ingress kfs_twiddle kfs_ctrl"
 units="${*:-$all_units}"
 jobs="${KFS_TIMING_JOBS:-2}"
 
