@@ -105,7 +105,9 @@ bind kfs_ctrl kfs_ctrl_checker u_ctrl_checker (
 );
 `endif
 
-// The search checker reads the run state and the curve port of the unit
+// The search checker reads the run state, the curve port, the queued writes
+// and the merge steps of the unit. The datapath accesses of the accumulator
+// come from the filterbank beside it, found upwards by its instance name.
 `ifdef KFS_CHECKER_DEDISP_SIZED
 bind kfs_dedisp kfs_dedisp_checker #(
     .LOG2_POINTS(LOG2_POINTS)
@@ -126,17 +128,38 @@ bind kfs_dedisp kfs_dedisp_checker #(
     .dedisp_ctrl_searching      (dedisp_ctrl_searching),
     .dedisp_ctrl_reason         (dedisp_ctrl_reason),
     .admit_start                (admit_start_q),
+    .verdict                    (verdict),
     .verdict_taken              (verdict_taken),
     .verdict_reason             (verdict_reason),
     .state_ready                (state_ready),
     .decreasing                 (decreasing),
+    .groups                     (groups_q),
     .walk_pending               (walk_pending_q),
     .sample_active              (sample_active_q),
+    .sample_time                (sample_time_q),
+    .sample_slot                (sample_slot_q),
+    .record_spectrum            (u_select.spectrum_q),
     .walks_complete             (walks_complete),
+    .channel_step               (walk_channel_step),
+    .filterbank_access          (u_filterbank.acc_read || u_filterbank.acc_write),
     .search_read                (u_curve.search_read),
     .select_queue_push          (select_queue_push),
     .select_queue_entry         (select_queue_entry),
-    .hold                       (hold_q)
+    .held_valid                 (u_select.held_valid_q),
+    .merge_replace              (u_select.merge_replace),
+    .merge_worse                (u_select.merge_worse),
+    .hold                       (hold_q),
+    .store_count                (u_port.queue_count_q),
+    .store_head_address         (u_port.queue_q[0].address),
+    .store_next_address         (u_port.queue_q[1].address),
+    .store_flush                (u_port.flush_q),
+    .store_flush_address        (u_port.push_entry.address),
+    .state_write                (state_write),
+    .state_address              (OVERLAY_ADDR_W'(state_address)),
+    .boxcar_write               (u_boxcar.req_valid_q && u_boxcar.req_write_q),
+    .boxcar_address             (u_boxcar.req_address_q),
+    .rmw_read_grant             (u_walk.rmw_read_grant),
+    .rmw_write_grant            (u_walk.rmw_write_grant)
 );
 `endif
 

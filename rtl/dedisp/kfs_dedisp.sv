@@ -48,6 +48,27 @@ module kfs_dedisp
   assign close_mark   = value.close;
   assign record_end   = value.valid & value.record_end;
 
+  // OLD RUN BEATS
+  // The record that closed before a commit sends beats for 11 cycles after
+  // the restart mark. With V = 8 its record_start beat is among them, so no
+  // beat of that window is taken for the new run.
+  localparam int unsigned OLD_BEATS = 11;
+
+  logic [3:0] old_beats_q;
+  logic       beats_open;  // the beats of this cycle may belong to the run
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_beats_q <= '0;
+    end else if (restart_mark) begin
+      old_beats_q <= 4'(OLD_BEATS);
+    end else if (old_beats_q != '0) begin
+      old_beats_q <= old_beats_q - 1'b1;
+    end
+  end
+
+  assign beats_open = ~restart_mark & (old_beats_q == '0);
+
   // SETTINGS
   // Loaded in the cycle of the restart mark, which follows the filterbank's
   // own load by one cycle, so the filterbank fields of value already hold
@@ -148,9 +169,9 @@ module kfs_dedisp
     end
   end
 
-  // Value-store writes run from the restart mark until a refusal. The port
-  // itself checks the filterbank fields and the run marks.
-  assign store_enable = run_q & enable_q & (reason_q == SEARCH_ADMITTED);
+  // Value-store writes run from the end of the old run's beats until a
+  // refusal. The port itself checks the filterbank fields and the run marks.
+  assign store_enable = run_q & enable_q & (reason_q == SEARCH_ADMITTED) & beats_open;
 
   assign dedisp_ctrl_searching = searching_q;
   assign dedisp_ctrl_reason = reason_q;
@@ -222,30 +243,49 @@ module kfs_dedisp
   // TIME SAMPLES
   // Record t of the run is time sample t. Its walk takes the first group in
   // the cycle after the record_end beat and must end before the close mark of
-  // record t + 1, where the selection merges its result.
-  logic [TIME_W-1:0] records_q;  // records ended in the run
+  // record t + 1, where the selection merges its result. The run's records
+  // begin with its first record_start beat after the old run's beats.
+  logic              values_open_q;  // the run's first record_start beat has come
+  logic              record_first;
+  logic              run_record_end;  // record_end beat of a record of the run
+  logic [TIME_W-1:0] records_q;  // records ended in the run, saturating
+  logic              parity_q;  // records ended in the run, mod 2
   logic              record_walk;  // a record_end beat of a searched run
   logic              walk_pending_q;  // a record waits for the previous time sample
   logic [TIME_W-1:0] pending_time_q;
+  logic              pending_slot_q;
   logic              sample_active_q;
   logic [TIME_W-1:0] sample_time_q;  // t_in
+  logic              sample_slot_q;  // value store slot, t mod 2
   logic              sample_start;
   logic              sample_done;
 
-  assign record_walk = record_end & searching_q & state_ready;
+  assign record_first = value.valid & value.record_start & beats_open;
+  assign run_record_end = record_end & (values_open_q | record_first);
+  assign record_walk = run_record_end & searching_q & state_ready;
   assign sample_start = (record_walk | walk_pending_q) & ~sample_active_q & ~run_end_mark
                       & ~restart_mark;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      values_open_q  <= 1'b0;
       records_q      <= '0;
+      parity_q       <= 1'b0;
       walk_pending_q <= 1'b0;
     end else if (restart_mark || run_end_mark) begin
+      values_open_q  <= 1'b0;
       records_q      <= '0;
+      parity_q       <= 1'b0;
       walk_pending_q <= 1'b0;
     end else begin
-      if (record_end && records_q != '1) begin
-        records_q <= records_q + 1'b1;
+      if (run_q && record_first) begin
+        values_open_q <= 1'b1;
+      end
+      if (run_record_end) begin
+        parity_q <= ~parity_q;
+        if (records_q != '1) begin
+          records_q <= records_q + 1'b1;
+        end
       end
       if (sample_start) begin
         walk_pending_q <= 1'b0;
@@ -256,11 +296,13 @@ module kfs_dedisp
   end
 
   always_ff @(posedge clk) begin
-    if (record_end) begin
+    if (run_record_end) begin
       pending_time_q <= records_q;
+      pending_slot_q <= parity_q;
     end
     if (sample_start) begin
       sample_time_q <= walk_pending_q ? pending_time_q : records_q;
+      sample_slot_q <= walk_pending_q ? pending_slot_q : parity_q;
     end
   end
 
@@ -349,7 +391,7 @@ module kfs_dedisp
       .start                  (walk_start),
       .start_group            (walk_started_q[3:0]),
       .start_time             (walk_time),
-      .start_slot             (sample_time_q[0]),
+      .start_slot             (sample_slot_q),
       .busy                   (walk_busy),
       .done                   (walk_done),
       .walk_curve_read        (walk_curve_read),
@@ -416,7 +458,7 @@ module kfs_dedisp
       .rst_n              (rst_n),
       .hold               (hold_q),
       .time_sum_m1        (time_sum_m1_q),
-      .record_end         (record_end),
+      .record_end         (run_record_end),
       .first_spectrum     (value.first_spectrum),
       .merge              (close_mark & searching_q),
       .run_end            (run_end_mark),

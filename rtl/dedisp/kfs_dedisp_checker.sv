@@ -1,4 +1,4 @@
-// Run, walk deadline, curve port and candidate queue assertions for kfs_dedisp.
+// Run, walk, port order, push and candidate queue assertions for kfs_dedisp.
 module kfs_dedisp_checker
   import kfs_pkg::*;
 #(
@@ -26,17 +26,40 @@ module kfs_dedisp_checker
 
     // Internal view
     input logic admit_start,  // the cycle after a restart mark with the search on
+    input logic verdict,  // the admission reaches its verdict
     input logic verdict_taken,
     input kfs_search_reason_e verdict_reason,
     input logic state_ready,
     input logic decreasing,
+    input logic [4:0] groups,  // G
     input logic walk_pending,  // a record waits for its walk
     input logic sample_active,
+    input logic [15:0] sample_time,  // t_in
+    input logic sample_slot,  // value store slot of the walk
+    input logic [SPECTRUM_W-1:0] record_spectrum,  // F of the time sample
     input logic walks_complete,  // every group of the time sample has walked
+    input logic channel_step,
+    input logic filterbank_access,  // the datapath reads or writes the accumulator
     input logic search_read,  // the search reads the curve RAM
     input logic select_queue_push,
     input kfs_search_entry_t select_queue_entry,
-    input logic [7:0] hold
+    input logic held_valid,  // the selection holds H
+    input logic merge_replace,
+    input logic merge_worse,
+    input logic [7:0] hold,
+
+    // Writes of the search not yet performed
+    input logic [               1:0] store_count,          // value-store queue
+    input logic [OVERLAY_ADDR_W-1:0] store_head_address,
+    input logic [OVERLAY_ADDR_W-1:0] store_next_address,
+    input logic                      store_flush,          // last word of a record, not yet queued
+    input logic [OVERLAY_ADDR_W-1:0] store_flush_address,
+    input logic                      state_write,          // admission write of word A
+    input logic [OVERLAY_ADDR_W-1:0] state_address,
+    input logic                      boxcar_write,         // held boxcar write request
+    input logic [OVERLAY_ADDR_W-1:0] boxcar_address,
+    input logic                      rmw_read_grant,
+    input logic                      rmw_write_grant
 );
 
   // The checker samples the asynchronous reset as a disable condition.
@@ -48,6 +71,9 @@ module kfs_dedisp_checker
   localparam int unsigned QUEUE_DEPTH = 64;
   localparam int unsigned LEVEL_W = 7;
   localparam int unsigned DEADLINE_NEAR = 64;
+  localparam int unsigned TIME_MAX = 65_535;  // t_in saturates here
+  localparam int unsigned GROUP_FIXED = 32;  // fixed walk cycles per group
+  localparam int unsigned SAMPLE_FIXED = 64;  // and per time sample
 
   /* verilator lint_off UNUSEDSIGNAL */
   kfs_fb_value_t value;
@@ -129,6 +155,28 @@ module kfs_dedisp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       restart_mark |=> dedisp_ctrl_reason == SEARCH_ADMITTED && !dedisp_ctrl_searching);
 
+  a_status_changes_at_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      {dedisp_ctrl_searching, dedisp_ctrl_reason}
+  ) |-> $past(
+      restart_mark || run_end_mark || verdict_taken
+  ));
+
+  a_reason_kept_at_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n) run_end_mark && !restart_mark |=> $stable(
+      dedisp_ctrl_reason
+  ));
+
+  a_verdict_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict |-> run_open_q && !run_end_mark && !restart_mark);
+
+  a_refused_event_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dedisp_ctrl_refused_event |-> run_open_q && $past(
+      verdict_taken && verdict_reason != SEARCH_ADMITTED
+  ));
+
   // WALK DEADLINE
   // Record t's walk begins after its record_end beat and ends before the
   // close mark of record t + 1, where its time sample is merged.
@@ -143,6 +191,201 @@ module kfs_dedisp_checker
   a_sample_before_close :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_mark && dedisp_ctrl_searching |-> !walk_pending && !sample_active);
+
+  // RECORDS OF THE RUN
+  // Counted from the beats alone. Beats up to 11 cycles after the restart
+  // mark are the old run's, the run's records begin with its first
+  // record_start beat after them, F_0 is on the first record_end beat after
+  // that and F_t = F_0 + t.S. The walk of record t starts the cycle after
+  // its record_end beat, with t_in = t up to the saturation and slot t mod 2.
+  localparam int unsigned OLD_BEATS = 11;
+
+  logic [           3:0] since_restart_q;
+  logic                  run_record_start;
+  logic                  values_wait_q;  // restart mark seen, no record_start yet
+  logic                  values_open_q;
+  logic                  run_record_end;
+  logic [          31:0] run_records_q;
+  logic [SPECTRUM_W-1:0] first_spectrum_q;
+  logic [          31:0] walk_record;
+  logic [          15:0] walk_time;
+  logic [SPECTRUM_W-1:0] walk_spectrum;
+  logic                  walk_begin;
+  logic                  sample_active_q;
+
+  assign run_record_start = value.valid && value.record_start && run_open_q
+                          && since_restart_q > 4'(OLD_BEATS);
+  assign run_record_end = value.valid && value.record_end && (values_open_q || run_record_start);
+  assign walk_begin = sample_active && !sample_active_q;
+  assign walk_record = run_records_q - 1;
+  assign walk_time = (walk_record > TIME_MAX) ? 16'(TIME_MAX) : walk_record[15:0];
+  assign walk_spectrum = first_spectrum_q
+                       + SPECTRUM_W'(walk_record) * SPECTRUM_W'(value.time_sum_m1 + 9'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_active_q <= 1'b0;
+      since_restart_q <= '1;
+    end else begin
+      sample_active_q <= sample_active;
+      if (restart_mark) begin
+        since_restart_q <= 4'd1;
+      end else if (since_restart_q != '1) begin
+        since_restart_q <= since_restart_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      values_wait_q <= 1'b0;
+      values_open_q <= 1'b0;
+      run_records_q <= '0;
+    end else if (restart_mark) begin
+      values_wait_q <= 1'b1;
+      values_open_q <= 1'b0;
+      run_records_q <= '0;
+    end else if (run_end_mark) begin
+      values_wait_q <= 1'b0;
+      values_open_q <= 1'b0;
+      run_records_q <= '0;
+    end else begin
+      if (run_record_start) begin
+        values_wait_q <= 1'b0;
+        values_open_q <= 1'b1;
+      end
+      if (run_record_end) begin
+        run_records_q <= run_records_q + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (run_record_end && run_records_q == '0) begin
+      first_spectrum_q <= value.first_spectrum;
+    end
+  end
+
+  a_no_store_before_record_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request && dedisp_filterbank_overlay.write && dedisp_filterbank_overlay.address < store_end
+      |-> !values_wait_q);
+
+  a_walk_after_record_end :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_begin |-> $past(
+      run_record_end
+  ) && run_records_q != '0);
+
+  a_walk_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_begin |-> sample_time == walk_time && sample_slot == walk_record[0]
+                     && record_spectrum == walk_spectrum);
+
+  // t_in rises by one per time sample of the run, then holds at 65,535
+  logic        time_seen_q;
+  logic [15:0] time_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_seen_q <= 1'b0;
+    end else if (restart_mark || run_end_mark) begin
+      time_seen_q <= 1'b0;
+    end else if (walk_begin) begin
+      time_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_begin) begin
+      time_last_q <= sample_time;
+    end
+  end
+
+  a_time_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_begin |-> sample_time == (!time_seen_q ? 16'd0
+                                     : (time_last_q == 16'(TIME_MAX)) ? time_last_q
+                                     : time_last_q + 16'd1));
+
+  // WALK RULE
+  // Every cycle of a time sample's walk is a channel step, a grant to the
+  // search, a datapath access or one of the fixed cycles.
+  logic [15:0] walk_idle_q;
+  logic        walk_busy;
+  logic [15:0] walk_fixed;
+
+  assign walk_busy  = channel_step || (request && filterbank_dedisp_overlay.grant)
+                    || filterbank_access;
+  assign walk_fixed = 16'(GROUP_FIXED) * 16'(groups) + 16'(SAMPLE_FIXED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_idle_q <= '0;
+    end else if (!sample_active) begin
+      walk_idle_q <= '0;
+    end else if (!walk_busy && walk_idle_q != '1) begin
+      walk_idle_q <= walk_idle_q + 1'b1;
+    end
+  end
+
+  a_walk_idle_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_idle_q <= walk_fixed);
+
+  // QUEUED WRITES
+  // A granted read never addresses a word that a search write still waits
+  // for. The rings of the trials are disjoint, so one map of the words
+  // read-modify-written in a time sample serves every lane.
+  localparam int unsigned WORDS = POINTS / 16;
+  localparam int unsigned WORD_W = LOG2_POINTS - 4;
+
+  logic [ WORDS-1:0] rmw_open_q;  // read granted, write not yet
+  logic [ WORDS-1:0] rmw_seen_q;  // read-modify-written in this time sample
+  logic              read_meets_write;
+  logic              rmw_again;
+
+  // Requests stay below N/16, so the word index drops no set bit.
+  logic [WORD_W-1:0] word;
+
+  assign word = dedisp_filterbank_overlay.address[WORD_W-1:0];
+
+  always_comb begin
+    logic [OVERLAY_ADDR_W-1:0] address;
+    address = dedisp_filterbank_overlay.address;
+    read_meets_write = rmw_open_q[word] || (state_write && state_address == address)
+                     || (boxcar_write && boxcar_address == address)
+                     || (store_flush && store_flush_address == address)
+                     || (store_count >= 2'd1 && store_head_address == address)
+                     || (store_count >= 2'd2 && store_next_address == address);
+    rmw_again = rmw_seen_q[word];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_open_q <= '0;
+      rmw_seen_q <= '0;
+    end else if (run_end_mark) begin
+      rmw_open_q <= '0;
+      rmw_seen_q <= '0;
+    end else begin
+      if (rmw_read_grant) begin
+        rmw_open_q[word] <= 1'b1;
+      end
+      if (rmw_write_grant) begin
+        rmw_open_q[word] <= 1'b0;
+      end
+      if (!sample_active) begin
+        rmw_seen_q <= '0;
+      end else if (rmw_read_grant) begin
+        rmw_seen_q[word] <= 1'b1;
+      end
+    end
+  end
+
+  a_read_after_queued_write :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_read |-> !read_meets_write);
+
+  a_rmw_once_per_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_read_grant |-> !rmw_again);
 
   // CURVE PORT
   a_curve_alternate :
@@ -185,6 +428,24 @@ module kfs_dedisp_checker
   ) || $past(
       run_end_mark
   ));
+
+  // At a run end only the step-4 push of a merge in E comes in E + 1, and
+  // H goes out in E + 2 unless that push took it.
+  a_push_once_at_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n) select_queue_push && $past(
+      run_end_mark
+  ) |-> !$past(
+      select_queue_push
+  ));
+
+  a_held_pushed_at_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_end_mark && held_valid && !select_queue_push |=> select_queue_push);
+
+  a_nothing_held_after_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      run_end_mark, 2
+  ) && !run_end_mark |-> !held_valid);
 
   // CANDIDATE QUEUE
   // A level count and a shadow of the entries, kept from the queue's ports
@@ -283,6 +544,12 @@ module kfs_dedisp_checker
   c_walk_request_withheld :
   cover property (@(posedge clk) disable iff (!rst_n)
       sample_active && !walks_complete && request && !filterbank_dedisp_overlay.grant);
+
+  c_merge_replaces_held :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_replace);
+
+  c_merge_adds_worse :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_worse);
 
   c_push_at_run_end :
   cover property (@(posedge clk) disable iff (!rst_n) select_queue_push && $past(run_end_mark));

@@ -34,10 +34,6 @@ module kfs_dedisp_port
   localparam int unsigned SLOTS_PER_WORD = 25;
   localparam int unsigned INDEX_W = LOG2_POINTS - 7;  // value words of one slot
   localparam int unsigned QUEUE_DEPTH = 2;
-  // Beats of the record that closed before a commit still arrive up to 11
-  // cycles after the restart mark. Those of the new run come 44 or more
-  // cycles after it, so the port ignores beats in the first 12 cycles.
-  localparam int unsigned RESTART_QUIET = 12;
 
   typedef enum logic [1:0] {
     CLIENT_STORE,
@@ -60,13 +56,14 @@ module kfs_dedisp_port
   kfs_fb_value_t value;
   /* verilator lint_on UNUSEDSIGNAL */
   logic run_open_q;
-  logic [3:0] quiet_q;
   logic store_on;
   logic [OVERLAY_ADDR_W-1:0] value_words;
 
   assign value = filterbank_dedisp_value;
-  assign store_on = store_enable && run_open_q && !value.run_end && value.enable
-                  && value.channel_log2 >= 3'd4;
+  // The restart mark closes any open record, and store_enable stays low
+  // while the old run's last beats arrive.
+  assign store_on = store_enable && run_open_q && !value.restart && !value.run_end
+                  && value.enable && value.channel_log2 >= 3'd4;
 
   always_comb begin
     case (value.channel_log2)
@@ -79,18 +76,10 @@ module kfs_dedisp_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_open_q <= 1'b0;
-      quiet_q    <= '0;
-    end else begin
-      if (value.restart) begin
-        run_open_q <= 1'b1;
-      end else if (value.run_end) begin
-        run_open_q <= 1'b0;
-      end
-      if (value.restart) begin
-        quiet_q <= 4'(RESTART_QUIET - 1);
-      end else if (quiet_q != '0) begin
-        quiet_q <= quiet_q - 1'b1;
-      end
+    end else if (value.restart) begin
+      run_open_q <= 1'b1;
+    end else if (value.run_end) begin
+      run_open_q <= 1'b0;
     end
   end
 
@@ -121,12 +110,11 @@ module kfs_dedisp_port
   logic [1:0] queue_count_q;
   logic store_grant;
 
-  assign beat_take = store_on && quiet_q == '0 && value.valid && !flush_q
-                   && (value.record_start || record_open_q);
+  assign beat_take  = store_on && value.valid && !flush_q && (value.record_start || record_open_q);
   assign slot_start = OVERLAY_ADDR_W'(REGION_START) + (value_slot_q ? value_words : '0);
 
   // A record's first beat starts a clean word whatever was staged before.
-  assign beat_slot = value.record_start ? '0 : stage_slot_q;
+  assign beat_slot  = value.record_start ? '0 : stage_slot_q;
   assign beat_index = value.record_start ? '0 : stage_index_q;
 
   always_comb begin

@@ -262,23 +262,36 @@ module kfs_dedisp_select
   end
 
   // MERGE AND PUSH
+  // A merge is taken in the cycle of its close mark unless a run end or a
+  // push comes first. Each decode is one step of the merge.
   logic push_q;
-  logic take_best;
+  logic merge_take;
+  logic merge_open;  // no H, P becomes H
+  logic merge_replace;  // P is better and replaces H
+  logic merge_worse;  // P is not better and is only counted
+  logic merge_quiet;  // H and no P
+  logic merge_held;  // H is held after the merge
   logic quiet_end;
   logic [SEARCH_MERGED_W-1:0] merged_next;
   logic [7:0] quiet_next;
 
+  assign merge_take    = merge & ~run_end & ~push_q;
+  assign merge_open    = merge_take & ~held_valid_q & best_valid_q;
+  assign merge_replace = merge_take & held_valid_q & best_valid_q & held_beaten_q;
+  assign merge_worse   = merge_take & held_valid_q & best_valid_q & ~held_beaten_q;
+  assign merge_quiet   = merge_take & held_valid_q & ~best_valid_q;
+  assign merge_held    = merge_open | merge_replace | merge_worse | merge_quiet;
+
   always_comb begin
-    take_best = best_valid_q & (~held_valid_q | held_beaten_q);
-    if (take_best && !held_valid_q) begin
+    if (merge_open) begin
       merged_next = SEARCH_MERGED_W'(1);
-    end else if ((take_best || best_valid_q) && held_merged_q != '1) begin
+    end else if ((merge_replace || merge_worse) && held_merged_q != '1) begin
       merged_next = held_merged_q + 1'b1;
     end else begin
       merged_next = held_merged_q;
     end
-    quiet_next = take_best ? '0 : held_quiet_q + 1'b1;
-    quiet_end  = (take_best || held_valid_q) && quiet_next == hold;
+    quiet_next = (merge_open || merge_replace) ? '0 : held_quiet_q + 1'b1;
+    quiet_end  = merge_held && quiet_next == hold;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,7 +306,7 @@ module kfs_dedisp_select
     end else if (run_end) begin
       push_q <= held_valid_q;
     end else if (merge) begin
-      if (take_best || held_valid_q) begin
+      if (merge_held) begin
         held_valid_q  <= 1'b1;
         held_merged_q <= merged_next;
         held_quiet_q  <= quiet_next;
@@ -303,7 +316,7 @@ module kfs_dedisp_select
   end
 
   always_ff @(posedge clk) begin
-    if (merge && !run_end && !push_q && take_best) begin
+    if (merge_open || merge_replace) begin
       held_q          <= best_q;
       held_spectrum_q <= {spectrum_high_sp4, spectrum_low_sp4};
     end

@@ -485,7 +485,9 @@ module tb_dedisp_walk;
       refuse_cycle <= 1'b0;
       for (int run = 0; run < runs; run++) begin
         if (cycle + 1 == end_cycle[run] && !(run == 0 && reset_break != 0)) refuse_cycle <= 1'b1;
-        if (cycle + 1 == restart_cycle[run] + 2) store_enable <= 1'b1;
+        // The run control holds store_enable low for the 11 cycles after the
+        // restart mark in which the old run's last beats arrive.
+        if (cycle + 1 == restart_cycle[run] + 13) store_enable <= 1'b1;
         if (cycle + 1 == end_cycle[run] + 1) store_enable <= 1'b0;
       end
 
@@ -639,7 +641,8 @@ module tb_dedisp_walk;
 
   a_store_no_beat_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_port.flush_q |-> !(value.valid && u_port.store_on && u_port.quiet_q == '0));
+      u_port.flush_q |-> !(value.valid && u_port.store_on
+                           && (value.record_start || u_port.record_open_q)));
 
   a_rmw_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) u_walk.rmw_count_q <= 3'(RMW_ENTRIES));
