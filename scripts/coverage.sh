@@ -85,7 +85,8 @@ with open(merged, encoding="utf-8") as handle:
         fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if part)
         count = int(match.group(2))
         kind = fields.get("t")
-        if kind == "user" and fields.get("page") == "v_user/kfs_cover":
+        # The cover module takes LOG2_POINTS, so Verilator names its page per size
+        if kind == "user" and re.fullmatch(r"v_user/kfs_cover(__\w+)?", fields.get("page", "")):
             cover_hits[fields["o"]] += count
             continue
         if kind not in ("line", "branch"):

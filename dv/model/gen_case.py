@@ -40,9 +40,10 @@ def write_stats(path, stats):
                 f.write('%s = %d\n' % (name, value))
 
 
-def write_irq(path, plan, sizes):
+def write_irq(path, plan, sizes, search_registers=None):
     with open(path, 'w') as f:
-        f.write(''.join(line + '\n' for line in control.expected_irq(plan, sizes)))
+        f.write(''.join(line + '\n' for line in control.expected_irq(plan, sizes,
+                                                                     search_registers)))
 
 
 def main():
@@ -99,7 +100,8 @@ def main():
     with open(os.path.join(args.outdir, 'expected_diode.txt'), 'w') as f:
         f.write('until %d\n' % result.cycles)
         f.write(''.join('%d %d %d %d\n' % item for item in result.diode))
-    write_irq(os.path.join(args.outdir, 'expected_irq.txt'), result.plan, Sizes(case['log2_points']))
+    write_irq(os.path.join(args.outdir, 'expected_irq.txt'), result.plan, Sizes(case['log2_points']),
+              result.search_registers)
     print('%s: %d cycles, ring 0 %d records, ring 1 %d records' % (
         args.name, result.cycles, len(result.records[0]), len(result.records[1])))
 

@@ -1334,7 +1334,9 @@ package kfs_tb_pkg;
   // their access. COMMIT_DONE follows the completion rule of the commit on the
   // take and the two config counts, inside the window the model gives for each
   // commit, and LATE_ARM follows the ARM accesses that the model finds late.
-  localparam int unsigned IRQ_BITS = 10;
+  // CANDIDATE follows the model's pushes and SEARCH_REFUSED the verdict event
+  // inside the model's window.
+  localparam int unsigned IRQ_BITS = 12;
   localparam int unsigned IRQ_RING0 = 0;
   localparam int unsigned IRQ_COMMIT_DONE = 2;
   localparam int unsigned IRQ_LATE_ARM = 3;
@@ -1344,10 +1346,13 @@ package kfs_tb_pkg;
   localparam int unsigned IRQ_AXI_ERROR = 7;
   localparam int unsigned IRQ_RECORD_DROPPED = 8;
   localparam int unsigned IRQ_FFT_OVERFLOW = 9;
+  localparam int unsigned IRQ_SEARCH_REFUSED = 10;
+  localparam int unsigned IRQ_CANDIDATE = 11;
   localparam int SETTING_DELAY = 2;  // access cycle to the cycle the DMA's copy acts
   // IRQ_STATUS bits that a scenario read is compared on
   localparam logic [IRQ_BITS-1:0] IRQ_READ_MASK = (1 << IRQ_RING0) | (1 << (IRQ_RING0 + 1))
-      | (1 << IRQ_COMMIT_DONE) | (1 << IRQ_AXI_ERROR);
+      | (1 << IRQ_COMMIT_DONE) | (1 << IRQ_AXI_ERROR) | (1 << IRQ_SEARCH_REFUSED)
+      | (1 << IRQ_CANDIDATE);
   localparam logic [15:0] ADDRESS_CONTROL = 16'h0008;
   localparam logic [15:0] ADDRESS_STATUS = 16'h000C;
   localparam logic [15:0] ADDRESS_CONFIG_COUNT = 16'h0018;
@@ -1372,6 +1377,8 @@ package kfs_tb_pkg;
     logic [15:0]      filterbank_count;
     logic             chain_busy;
     logic             ingress_running;
+    logic             candidate;
+    logic             refused;
   } kfs_irq_inputs_t;
 
   typedef struct {
@@ -1379,6 +1386,12 @@ package kfs_tb_pkg;
     longint low;   // completion window, low > high when a reset ends the commit
     longint high;
   } kfs_expected_commit_t;
+
+  typedef struct {
+    longint low;
+    longint high;
+    bit     certain;  // 0 when a reset or a run end may cut the verdict off
+  } kfs_refusal_window_t;
 
   typedef struct {
     longint      acts;     // first cycle the DMA's copy holds the value
@@ -1438,19 +1451,29 @@ package kfs_tb_pkg;
     longint commit_done_at;
     logic irq_last = 1'b0;
 
+    // Search events, from the model
+    longint candidates[$];
+    kfs_refusal_window_t refusals[$];
+    longint candidates_seen = 0;
+    longint refusals_seen = 0;
+    longint search_until = -1;  // end of the model's lists, -1 for none
+
     function new();
       reset();
       for (int r = 0; r < RINGS; r++) requests[r] = 0;
     endfunction
 
-    // expected_irq.txt: "commit <take> <low> <high>", "commit <take> reset" and
-    // "late_arm <access cycle>"
+    // expected_irq.txt: "commit <take> <low> <high>", "commit <take> reset",
+    // "late_arm <access cycle>", "candidate <push cycle>", "refused <low> <high>"
+    // or "refused_maybe <low> <high>" for a verdict window, and "search_until
+    // <cycle>" where the search lists end
     function bit load(string path);
       int fd;
       string line;
       string words[$];
       longint number[3];
       kfs_expected_commit_t commit;
+      kfs_refusal_window_t refusal;
       fd = $fopen(path, "r");
       if (fd == 0) return 0;
       while ($fgets(
@@ -1460,6 +1483,24 @@ package kfs_tb_pkg;
         if (words.size() == 0) continue;
         if (words.size() == 2 && words[0] == "late_arm" && parse_number(words[1], number[0])) begin
           late_arms.push_back(number[0]);
+        end else if (words.size() == 2 && words[0] == "candidate" && parse_number(
+                words[1], number[0]
+            )) begin
+          candidates.push_back(number[0]);
+        end else if (words.size() == 2 && words[0] == "search_until" && parse_number(
+                words[1], number[0]
+            )) begin
+          search_until = number[0];
+        end else if (words.size() == 3 && (words[0] == "refused" || words[0] == "refused_maybe")
+                     && parse_number(
+                words[1], number[0]
+            ) && parse_number(
+                words[2], number[1]
+            )) begin
+          refusal.low = number[0];
+          refusal.high = number[1];
+          refusal.certain = words[0] == "refused";
+          refusals.push_back(refusal);
         end else if (words.size() == 3 && words[0] == "commit" && words[2] == "reset"
                      && parse_number(
                 words[1], number[0]
@@ -1673,6 +1714,49 @@ package kfs_tb_pkg;
       return 0;
     endfunction
 
+    // A push must pulse the candidate event in exactly the model's cycle, and
+    // only an accepted push does. The pin follows the model's pushes, and after
+    // the model's lists end it follows the event unjudged.
+    function bit candidate_push(longint now, kfs_irq_inputs_t in);
+      bit due;
+      if (search_until >= 0 && now >= search_until) return in.candidate === 1'b1;
+      while (candidates.size() > 0 && candidates[0] < now) begin
+        fail($sformatf("the model pushes a candidate in cycle %0d, never seen", candidates[0]));
+        void'(candidates.pop_front());
+      end
+      due = candidates.size() > 0 && candidates[0] == now;
+      if (due) void'(candidates.pop_front());
+      if (in.candidate === 1'b1 && !due)
+        fail($sformatf("candidate event in cycle %0d, the model pushes none", now));
+      else if (in.candidate !== 1'b1 && due)
+        fail($sformatf("the model pushes a candidate in cycle %0d, no event", now));
+      else if (due) candidates_seen++;
+      return due;
+    endfunction
+
+    // The model bounds a verdict by a window, so the event sets the bit and must
+    // fall inside the next window, once
+    function bit search_refusal(longint now, kfs_irq_inputs_t in);
+      while (refusals.size() > 0 && refusals[0].high < now) begin
+        if (refusals[0].certain)
+          fail($sformatf(
+               "the model refuses the search in cycles %0d to %0d, no event seen",
+               refusals[0].low,
+               refusals[0].high
+               ));
+        void'(refusals.pop_front());
+      end
+      if (in.refused !== 1'b1) return 0;
+      if (refusals.size() == 0 || refusals[0].low > now) begin
+        if (search_until >= 0 && now >= search_until) return 1;
+        fail($sformatf("search refusal event in cycle %0d, outside every model window", now));
+        return 1;
+      end
+      refusals_seen++;
+      void'(refusals.pop_front());
+      return 1;
+    endfunction
+
     // Status and enable of cycle now+1 from the inputs of cycle now
     function void step(longint now, kfs_irq_inputs_t in);
       logic [IRQ_BITS-1:0] events = '0;
@@ -1688,6 +1772,8 @@ package kfs_tb_pkg;
       events[IRQ_AXI_ERROR] = in.axi_error === 1'b1;
       events[IRQ_RECORD_DROPPED] = |in.dropped;
       events[IRQ_FFT_OVERFLOW] = in.fft_overflow === 1'b1;
+      events[IRQ_SEARCH_REFUSED] = search_refusal(now, in);
+      events[IRQ_CANDIDATE] = candidate_push(now, in);
       if (pps[0]) pps_accepted++;
       if (pps[1]) pps_doubled++;
       if (pps[2]) pps_missing++;
@@ -1799,6 +1885,16 @@ package kfs_tb_pkg;
       foreach (late_arms[i])
       if (late_arms[i] < now)
         fail($sformatf("no late ARM access in cycle %0d, where the model has one", late_arms[i]));
+      foreach (candidates[i])
+      if (candidates[i] < now)
+        fail($sformatf("the model pushes a candidate in cycle %0d, never seen", candidates[i]));
+      foreach (refusals[i])
+      if (refusals[i].certain && refusals[i].high < now)
+        fail($sformatf(
+             "the model refuses the search in cycles %0d to %0d, never seen",
+             refusals[i].low,
+             refusals[i].high
+             ));
       $display("irq: %0d rises, %0d cycles checked, %0d mismatches, ring requests %0d and %0d",
                rises, checked, mismatches, requests[0], requests[1]);
       $display("irq: PPS accepted %0d, missing %0d, doubled %0d", pps_accepted, pps_missing,
@@ -1810,6 +1906,7 @@ package kfs_tb_pkg;
       $display(
           "irq: %0d coalescing settings written, %0d acted with records waiting, %0d status reads",
           settings_written, settings_waiting, status_reads);
+      $display("irq: search candidates %0d, search refusals %0d", candidates_seen, refusals_seen);
     endfunction
   endclass
 

@@ -593,6 +593,8 @@ module kfs_tb_top
         if (dut.dma_ctrl_axi_error_event === 1'b1) axi_error_events++;
         irq_inputs.dropped = dut.dma_ctrl_dropped_event;
         irq_inputs.fft_overflow = |dut.fft_ctrl_overflow;
+        irq_inputs.candidate = dut.dedisp_ctrl_candidate_event;
+        irq_inputs.refused = dut.dedisp_ctrl_refused_event;
         irq_inputs.pps = pins_if.pps;
         irq_check.step(pins_if.cycle, irq_inputs);
       end

@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Reduced-size top-level suite: one build, then every scenario and the directed reset probe.
+# Reduced-size top-level suite: one build per size, every scenario at its size, and the reset probe.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
-export KFS_TB_LOG2=10
 
 # Half the cores, because make ci runs the unit tests and formal jobs beside it
 jobs=${KFS_TB_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 export KFS_TB_BUILD_JOBS=${KFS_TB_BUILD_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+export KFS_TB_BUILD=${KFS_TB_BUILD:-$root/build/top}
+# Each case runs at the size its scenario sets
+unset KFS_TB_LOG2
 
 # Scenarios the suite must run; a missing one fails
 cases=(
@@ -32,24 +34,46 @@ cases=(
   halt_bid
   halt_in_recovery
   halt_reset_running
+  search_pulse
+  search_heaviest
+  search_heaviest_13
 )
-# Cases at full size run from dv/tb/run_full.sh, and those at 13 from syn/netlist_test
-full_size=(full_size full_rate_full_size)
-other_size=(white_noise_13 full_rate_13)
+# Cases at full size run from dv/tb/run_full.sh, and white_noise_13 and
+# full_rate_13 from syn/netlist_test
+elsewhere=" full_size full_rate_full_size white_noise_13 full_rate_13 "
 for file in dv/tests/cases/*.py; do
   [ -f "$file" ] || continue
   name=$(basename "$file" .py)
   [[ $name == _* ]] && continue
-  [[ " ${full_size[*]} ${other_size[*]} " == *" $name "* ]] && continue
+  [[ $elsewhere == *" $name "* ]] && continue
   [[ " ${cases[*]} " == *" $name "* ]] || cases+=("$name")
 done
 
-mkdir -p build/top
-if ! dv/tb/build.sh "$KFS_TB_LOG2" rtl; then
-  echo "FAIL: top-level testbench did not build"
-  echo "0 passed, $((${#cases[@]} + 1)) failed"
-  exit 1
-fi
+# CASE SIZES
+# A case that does not load gets size 0 and runs last, so run_case.sh reports it
+declare -A size_of
+while read -r name size; do
+  size_of[$name]=$size
+done < <(python3 - "${cases[@]}" <<'EOF'
+import sys
+sys.path.insert(0, 'dv/model')
+from kfs_model import scenario
+for name in sys.argv[1:]:
+    try:
+        size = scenario.load(name)['log2_points']
+    except Exception:
+        size = 0
+    print(name, size)
+EOF
+)
+# A larger case would make every CI run build at that size, so it must be run elsewhere
+largest=13
+sizes=$(for name in "${cases[@]}"; do echo "${size_of[$name]:-0}"; done | sort -nu \
+  | awk -v largest=$largest '$1 > 0 && $1 <= largest')
+
+mkdir -p "$KFS_TB_BUILD"
+log=$KFS_TB_BUILD/suite.log
+: > "$log"
 
 # Directed reset probe runs on the first scenario's stimulus
 run_one() {
@@ -61,12 +85,44 @@ run_one() {
 }
 export -f run_one
 
-printf '%s\n' "${cases[@]}" reset_probe \
-  | xargs -P "$jobs" -I{} bash -c 'run_one {}' > build/top/suite.log 2>&1
-cat build/top/suite.log
+# BUILDS AND RUNS
+# The builds run one after another, and the cases of a size join the run queue
+# as soon as its build is done, so the later builds overlap the earlier runs.
+# Cases of a size that does not build fail without running.
+{
+  for size in $sizes; do
+    echo "== build LOG2_POINTS=$size" >&2
+    built=1
+    dv/tb/build.sh "$size" rtl >&2 || built=0
+    for name in "${cases[@]}"; do
+      [ "${size_of[$name]:-0}" = "$size" ] || continue
+      if [ $built -eq 1 ]; then
+        echo "$name"
+      else
+        echo "FAIL: $name: top-level testbench did not build at LOG2_POINTS=$size" >> "$log"
+      fi
+    done
+    if [ "$size" = 10 ]; then
+      if [ $built -eq 1 ]; then
+        echo reset_probe
+      else
+        echo "FAIL: reset_probe: top-level testbench did not build at LOG2_POINTS=10" >> "$log"
+      fi
+    fi
+  done
+  for name in "${cases[@]}"; do
+    size=${size_of[$name]:-0}
+    if [ "$size" = 0 ]; then
+      echo "$name"
+    elif [ "$size" -gt $largest ]; then
+      echo "FAIL: $name: LOG2_POINTS=$size is above the suite's largest size, $largest" >> "$log"
+    fi
+  done
+} | xargs -P "$jobs" -I{} bash -c 'run_one {}' >> "$log" 2>&1
+cat "$log"
 
 # Cases listed as top/<case> in the known-issues list fail without failing the suite
-passed=$(grep -c '^PASS' build/top/suite.log)
+passed=$(grep -c '^PASS' "$log")
 failed=0
 known=0
 while read -r label; do
@@ -77,6 +133,6 @@ while read -r label; do
   else
     failed=$((failed + 1))
   fi
-done < <(sed -n 's/^FAIL: \([^ :]*\).*/\1/p' build/top/suite.log)
+done < <(sed -n 's/^FAIL: \([^ :]*\).*/\1/p' "$log")
 echo "top-level: $passed passed, $known known issues, $failed failed"
 [ "$failed" -eq 0 ] && [ $((passed + known)) -eq $((${#cases[@]} + 1)) ]

@@ -1082,9 +1082,10 @@ def _stats(result, stats, records, errors):
     return out
 
 
-def expected_irq(result, sizes):
-    """Lines of expected_irq.txt: every take with its completion window, and every
-    late ARM access."""
+def expected_irq(result, sizes, search_registers=None):
+    """Lines of expected_irq.txt: every take with its completion window, every late
+    ARM access, and from the search registers every accepted candidate push and the
+    window of every refusal verdict."""
     lines = []
     for commit in result.commits:
         if commit.take is None or commit.take >= result.cycles:
@@ -1097,4 +1098,27 @@ def expected_irq(result, sizes):
         low, high = commit.done_window(sizes)
         lines.append('commit %d %d %d' % (commit.take, low, high))
     lines += ['late_arm %d' % access for access in result.late_arms]
+    if search_registers is not None:
+        lines += search_irq(result, search_registers)
+    return lines
+
+
+def search_irq(result, registers):
+    """SEARCH_REFUSED and CANDIDATE events. A push is exact, and only an accepted one
+    sets CANDIDATE. A verdict is known to a window, and a window that a reset or a
+    run end may cut short is listed as refused_maybe. The lists end at the last
+    cycle of the case, and the testbench does not judge the events after it."""
+    lines = ['search_until %d' % result.cycles]
+    registers.queue.advance(result.cycles)
+    lines += ['candidate %d' % cycle for cycle in registers.queue.accepted
+              if cycle < result.cycles]
+    resets = [cycle for cycle, _ in result.resets]
+    for low, high, certain in registers.refused_events():
+        if low >= result.cycles:
+            continue
+        cut = [cycle for cycle in resets if low <= cycle <= high]
+        if cut:
+            high = min(cut)
+            certain = False
+        lines.append('%s %d %d' % ('refused' if certain else 'refused_maybe', low, high))
     return lines

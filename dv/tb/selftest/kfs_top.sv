@@ -117,6 +117,8 @@ module kfs_top
   logic [              15:0] filterbank_ctrl_config_count;
   logic                      chain_busy;
   logic                      ingress_ctrl_running;
+  logic                      dedisp_ctrl_candidate_event;
+  logic                      dedisp_ctrl_refused_event;
   logic [         RINGS-1:0] published_event_q;
   logic [         RINGS-1:0] ring_irq_q;
   logic [         RINGS-1:0] ring_irq_late_q;
@@ -131,6 +133,8 @@ module kfs_top
   assign dma_ctrl_axi_halted          = 1'b0;
   assign dma_ctrl_dropped_event       = '0;
   assign fft_ctrl_overflow            = '0;
+  assign dedisp_ctrl_candidate_event  = 1'b0;
+  assign dedisp_ctrl_refused_event    = 1'b0;
 
   // REGISTER FILE
   logic   [31:0] registers        [logic   [APB_ADDR_W-1:0]];

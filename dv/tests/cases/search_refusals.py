@@ -27,6 +27,8 @@ def scenario(p):
     p.configure(loaded, fb_enable=1, fb_channel_log2=3, fb_time_sum=TIME_SUM, fb_bits=0,
                 fb_shift=16, search_enable=1, search_shift=3, search_hold=2,
                 search_threshold=0x0300, **ADMITTED)
+    # SEARCH_REFUSED and CANDIDATE drive the irq pin, which is checked every cycle
+    p.write(loaded, 'IRQ_ENABLE', (1 << 10) | (1 << 11))
     p.start(loaded + 100)
     p.at_spectrum(12, 0, 'R', 'SEARCH_STATUS')
     p.at_spectrum(12, 10, 'R', 'IRQ_STATUS')
@@ -53,6 +55,9 @@ def scenario(p):
     # Admitted, with a lower threshold, so the run pushes candidates
     at += STEP
     commit(p, at, fb_enable=1, search_threshold=0x0200, **ADMITTED)
+    # CANDIDATE cleared between the pushes of the admitted run
+    p.at_spectrum(at + 2 * STEP + 14, 0, 'R', 'IRQ_STATUS')
+    p.at_spectrum(at + 2 * STEP + 14, 10, 'W', 'IRQ_STATUS', 1 << 11)
     at += 4 * STEP
     p.at_spectrum(at, 40, 'stop')
     p.at_spectrum(at + 4, 0, 'R', 'SEARCH_STATUS')
