@@ -335,21 +335,17 @@ module tb_dedisp_walk;
     end
   endtask
 
+  function automatic kfs_overlay_req_t request_of(operation_t operation);
+    kfs_overlay_req_t request;
+    request = '0;
+    request.valid = 1'b1;
+    request.write = operation.write;
+    request.address = OVERLAY_ADDR_W'(operation.address);
+    request.wdata = operation.data;
+    return request;
+  endfunction
+
   always_comb begin
-    admission_request = '0;
-    if (admission_queue.size() != 0) begin
-      admission_request.valid   = 1'b1;
-      admission_request.write   = admission_queue[0].write;
-      admission_request.address = OVERLAY_ADDR_W'(admission_queue[0].address);
-      admission_request.wdata   = admission_queue[0].data;
-    end
-    boxcar_request = '0;
-    if (boxcar_queue.size() != 0) begin
-      boxcar_request.valid   = 1'b1;
-      boxcar_request.write   = boxcar_queue[0].write;
-      boxcar_request.address = OVERLAY_ADDR_W'(boxcar_queue[0].address);
-      boxcar_request.wdata   = boxcar_queue[0].data;
-    end
     walk_start = sample_active_q && !walk_busy && walk_issued_q < groups
                && walk_issued_q == walk_finished_q + int'(walk_done);
     walk_group = 4'(walk_issued_q);
@@ -374,6 +370,8 @@ module tb_dedisp_walk;
     value = '0;
     store_enable = 1'b0;
     refuse_cycle = 1'b0;
+    admission_request = '0;
+    boxcar_request = '0;
     cycle = 0;
     fb_withheld = 0;
     stall_cycles = 0;
@@ -568,6 +566,16 @@ module tb_dedisp_walk;
         dump_pending_q <= 0;
       end
     end
+
+    // Stand-in requests of the next cycle
+    // They are registered because this block pops the queues at the same edge
+    // at which the RAM model samples the request. A request read straight from
+    // a queue would then depend on the order in which the simulator runs the
+    // two blocks, and a granted write could land with the next entry.
+    admission_request <= '0;
+    if (admission_queue.size() != 0) admission_request <= request_of(admission_queue[0]);
+    boxcar_request <= '0;
+    if (boxcar_queue.size() != 0) boxcar_request <= request_of(boxcar_queue[0]);
   end
 
   // CHECKS
