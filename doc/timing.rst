@@ -93,6 +93,32 @@ keeps the behaviour and the latency at the unit's ports.
 - ``kfs_ingress_histogram``. The program length is stored as it arrives, and
   the end test compares the next beat count with it, so no borrow chain sits
   behind the input port.
+- ``kfs_ctrl`` read data. A register that only an APB write changes is read
+  in the setup phase into a held word, because no write completes between
+  setup and access. Status, interrupt status, counters, the PPS latch and
+  count, the table answer and the values of other units can change in that
+  cycle, so they are selected in the access cycle by a one-hot select that
+  is registered at setup. PRDATA is the OR of the two. The checker asserts
+  that the held word and the select equal the setup decode of the access
+  cycle.
+- ``kfs_ctrl`` PPS count. ABC mapped the increment of ``u_pps.pps_count_q``
+  as a ripple of OR3 gates in front of PRDATA and ``ctrl_ingress_pps_count``.
+  ``kfs_ctrl`` keeps a copy of the count with its successor in a register, so
+  both outputs select between two registers. The checker asserts that the
+  copy follows ``u_pps``.
+- ``kfs_ctrl`` start gating. A STOP and a PPS_PERIOD write act on the start
+  pulse and the PPS checker in their access cycle. APB4 follows every setup
+  phase with its access phase, and a register access completes in its first
+  access cycle, so both strobes are taken from the registered setup and not
+  from PSEL and PENABLE. With PSEL in front of the PPS accept, ABC had folded
+  the accept into the carry chains of the PPS count copy and of the
+  statistics counters. The checker asserts that these strobes fall in a
+  completing access cycle.
+- ``kfs_dedisp_curve``. The curve order ``decreasing`` is a register loaded
+  from the curve ends, which are known a few cycles into the admission scan.
+  The walk starts only after an admitting verdict, so no user sees the
+  register before it has settled. The 16-bit compare has left the walk's
+  value address and the overlay request.
 
 Results
 -------
@@ -120,7 +146,10 @@ the step that ``make timing`` runs per unit (134, 170, 23 and 34 seconds,
 0.8 GB peak). ``kfs_ctrl`` and ``kfs_ingress`` ran for the check of the new
 links, because a path of the search to control crosses them. The ingress row
 came out unchanged. The rows of the other eight units are from before the
-search, and their RTL did not change with it.
+search, and their RTL did not change with it. ``kfs_ctrl`` and ``kfs_dedisp``
+then ran again by ``syn/timing_unit.sh`` after the changes described under
+Timing measures in the RTL (21 and 382 seconds, beside other jobs), and their
+rows are from those runs.
 
 ==================  =======  ======  =======  =======  ==================================================================================
 Unit                Cells    Slack   Input    Output   Worst path
@@ -128,10 +157,10 @@ Unit                Cells    Slack   Input    Output   Worst path
 ``kfs_ingress``     26,769   179.5   179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         631,537  161.4   726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
 ``kfs_dma``         76,247   118.2   378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
-``kfs_ctrl``        12,528   -234.2  -80.8    -234.2   ``u_pps.pps_count_q`` through the increment and read multiplexer to ``apb_prdata``
+``kfs_ctrl``        12,282   158.6   158.6    158.6    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
 ``kfs_twiddle``     5,732    555.7   839.1    1,194.6  inside the coarse-fine product
 ``kfs_filterbank``  60,260   2.8     2.8      2.8      ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
-``kfs_dedisp``      97,684   -53.4   98.8     -53.4    ``u_curve.last_entry_q`` through ``decreasing`` and the value address to ``dedisp_filterbank_overlay``
+``kfs_dedisp``      98,078   26.3    169.8    169.8    ``u_boxcar.ret_tag_s0`` to the running sums ``u_boxcar.slot_running_q``
 ``kfs_pfb``         96,282   665.4   859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
 ``kfs_separate``    33,799   408.0   408.0    1,174.3  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8   883.8    1,188.8  stage 1 registers to one partial product of stage 2
@@ -139,13 +168,14 @@ Unit                Cells    Slack   Input    Output   Worst path
 ``kfs_integrator``  45,430   456.1   1,142.3  1,083.4  ``release_data_q`` to the header output
 ==================  =======  ======  =======  =======  ==================================================================================
 
-``kfs_dedisp`` and ``kfs_ctrl`` miss the margin, as described under Open
-failures below. Every other unit meets it. The filterbank's worst path now
-runs from its frame input to the grant of the overlay port and leaves
-2.8 ps. Its worst path between registers is still ``r3_ctx`` to
-``u_pack.s1_low``, with 317.8 ps. Among the units that pass, the smallest
-slack after the filterbank is that of ``kfs_stokes``, in its stage 2 partial
-products.
+Every unit meets the margin. The filterbank's worst path now runs from its
+frame input to the grant of the overlay port and leaves 2.8 ps. Its worst
+path between registers is still ``r3_ctx`` to ``u_pack.s1_low``, with
+317.8 ps. The next smallest slack is that of ``kfs_dedisp``, in the boxcar
+running sums, and then that of ``kfs_stokes``, in its stage 2 partial
+products. The overlay request of ``kfs_dedisp`` leaves 262.8 ps from a
+register (``channel_log2_q`` through the value address) and 169.8 ps from
+the value input through the run end.
 
 ``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
 ingest, on a path from the written-word count (``written_q``) through the
@@ -156,7 +186,8 @@ for every beat size, so the close decision holds no wide adder.
 
 ``kfs_ctrl`` decodes the APB address in the setup phase and serves the
 access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
-the same cycles as before.
+the same cycles as before. Its read path and start gating were changed
+again after the search registers were added, as listed above.
 
 ``kfs_fft`` missed the margin by 226 ps in the 18 x 16 products of
 ``kfs_fft_cmul`` while each product was formed in one cycle, from the
@@ -166,35 +197,23 @@ registered as partial products, as described above.
 Open failures
 -------------
 
-Two units miss the margin on the RTL of this tree. Both are to be fixed in
-the RTL, not by a constraint.
+No unit misses the margin on the RTL of this tree.
 
-- ``kfs_dedisp``, -53.4 ps on one address bit of
-  ``dedisp_filterbank_overlay``, the only failing endpoint. The path starts at
-  ``u_curve.last_entry_q``, compares it with ``first_entry_q`` to form
-  ``decreasing``, selects the walk's value index
-  (``value_words - 1 - value_issued_q`` on a decreasing curve), adds the
-  region start and the slot offset, and passes the request multiplexers of
-  the walk and of the port. It has 33 gates and two buffers, and the compare
-  and the index select take about 580 ps of it. ``decreasing`` only changes when the curve scan
-  ends at a restart, so a registered copy takes the compare out of the path.
-  A value address kept in a register and stepped on each grant would take out
-  the adder as well.
-- ``kfs_ctrl``, -234.2 ps (TNS -1,432.9 ps), on the path from
-  ``u_pps.pps_count_q`` through the increment and the read multiplexer to
-  ``apb_prdata``, which had 125.3 ps before the search registers were added
-  to the read multiplexer. It has 21 gates and 14 buffers, and ABC maps the 32-bit
-  increment as a chain of OR3 gates. The start gating misses as well, by
-  80.8 ps from ``apb_psel`` to ``ctrl_ingress_start``. Registering the
-  incremented count, or the counter inputs of the read multiplexer in the
-  setup phase as the address decode already is, would take the increment out
-  of the access cycle.
+Before the measures above, ``kfs_dedisp`` missed it by 53.4 ps on one address
+bit of ``dedisp_filterbank_overlay``, from ``u_curve.last_entry_q`` through
+the compare that formed ``decreasing``, and ``kfs_ctrl`` missed it by
+234.2 ps (TNS -1,432.9 ps) from ``u_pps.pps_count_q`` through the increment
+and the read multiplexer to ``apb_prdata``, with ``ctrl_ingress_pps_count``
+at -113.7 ps and the start gating at -80.8 ps from ``apb_psel``. A run of
+``kfs_ctrl`` with the new read path and the count copy but with the STOP and
+PPS_PERIOD strobes still formed from PSEL gave -21.6 ps, from ``apb_psel``
+through the PPS missing decision into the carry of a statistics counter.
 
-An earlier run of ``kfs_dedisp``, on the RTL before a change to the run
-start that does not touch this path, gave -110.5 ps on the same endpoint,
-with five address bits failing, and -22.6 ps into the boxcar running sums
-(``u_boxcar.slot_running_q``), which now have 51.3 ps. The boxcar search is
-therefore close to the margin too.
+The boxcar search stays close to the margin. An earlier run of
+``kfs_dedisp`` gave -22.6 ps into the boxcar running sums
+(``u_boxcar.slot_running_q``), the run before the measures above gave
+51.3 ps, and the current run gives 26.3 ps on the same endpoints, so the
+figure moves by some tens of picoseconds from one synthesis to the next.
 
 Paths between units
 -------------------
@@ -236,12 +255,15 @@ worst figures include the paths through the unit.
 
 Two units have paths from an input port to an output port:
 
-- ``kfs_ctrl``: ``apb_psel`` and ``apb_penable`` to ``ctrl_ingress_start``,
-  ``ctrl_ingress_pps_count``, ``ctrl_ingress_sample_offset`` and
-  ``apb_pslverr``; ``ingress_ctrl_running`` and ``chain_busy`` to
-  ``ctrl_ingress_start``; ``chain_busy``, ``ingress_ctrl_running``,
+- ``kfs_ctrl``: ``apb_psel`` and ``apb_penable`` to ``apb_pslverr``;
+  ``ingress_ctrl_running`` and ``chain_busy`` to ``ctrl_ingress_start`` and
+  ``apb_pslverr``; ``chain_busy``, ``ingress_ctrl_running``,
   ``ingress_ctrl_config_count``, ``filterbank_ctrl_config_count``,
-  ``dma_ctrl_head`` and ``dma_ctrl_axi_halted`` to ``apb_prdata``.
+  ``dma_ctrl_head`` and ``dma_ctrl_axi_halted`` to ``apb_prdata``. In the
+  run of the table below, before the STOP and PPS_PERIOD strobes were taken
+  from the registered setup, ``apb_psel`` and ``apb_penable`` also reached
+  ``ctrl_ingress_start``, ``ctrl_ingress_pps_count`` and
+  ``ctrl_ingress_sample_offset``.
 - ``kfs_ingress``: ``ctrl_ingress_commit_spectrum`` and
   ``ctrl_ingress_commit_armed`` to ``ingress_ctrl_commit_taken``.
 
@@ -318,28 +340,29 @@ through the filterbank's grant back into a search register. We ran
 ``kfs_filterbank``, ``kfs_ctrl`` and ``kfs_ingress`` from the runs above,
 with ``--bound`` for the seven other units from their rows in the table.
 With ``kfs_ctrl`` and ``kfs_ingress`` timed, the bounds form no loop. The
-script checked 85 links and failed on one:
+script checked 85 links and all of them passed:
 
 ==================================================  =======  ==========================================================================
 Links                                               Margin   Worst path
 ==================================================  =======  ==========================================================================
-Overlay request, ``kfs_dedisp`` to the filterbank   -85.2    ``u_curve.last_entry_q``, request, filterbank grant, a search register
-``filterbank_busy`` to ``chain_busy``               425.4    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
-Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           479.5    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
-Value tap, the filterbank to ``kfs_dedisp``         522.9    value register, run end, request, filterbank grant, a search register
-Queue head and search status read by control        556.0    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-``sk_filterbank_frame`` to the filterbank           773.3    ``kfs_sk`` bound, filterbank grant, a search register
-Overlay answer, the filterbank to ``kfs_dedisp``    798.0    ``filterbank_dedisp_overlay`` register to a search register
-Search events to the statistics counters            1,194.3  ``dedisp_ctrl_dropped_event`` register to a ``kfs_ctrl`` register
-Curve table answers                                 1,481.5  ``dedisp_ctrl_table_rsp`` register to a ``kfs_ctrl`` register
-Configuration and table requests to ``kfs_dedisp``  1,724.6  ``ctrl_units_table_req`` register to a search register
+Overlay request, ``kfs_dedisp`` to the filterbank   218.7    search register, request, filterbank grant, a search register
+``filterbank_busy`` to ``chain_busy``               436.4    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
+Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           464.7    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
+Value tap, the filterbank to ``kfs_dedisp``         581.6    value register, run end, request, filterbank grant, a search register
+Queue head and search status read by control        721.2    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+``sk_filterbank_frame`` to the filterbank           761.0    ``kfs_sk`` bound, filterbank grant, a search register
+Overlay answer, the filterbank to ``kfs_dedisp``    785.7    ``filterbank_dedisp_overlay`` register to a search register
+Search events to the statistics counters            1,220.6  ``dedisp_ctrl_dropped_event`` register to a ``kfs_ctrl`` register
+Curve table answers                                 1,515.0  ``dedisp_ctrl_table_rsp`` register to a ``kfs_ctrl`` register
+Configuration and table requests to ``kfs_dedisp``  1,724.5  ``ctrl_units_table_req`` register to a search register
 ==================================================  =======  ==========================================================================
 
-The failing link continues the path that fails inside ``kfs_dedisp``, so the
-changes listed under Open failures shorten it as well. The filterbank's links
-to the DMA have 1,038.6 ps or more. The seven bounds are taken from runs
-before the search, on RTL that the search did not change, and ``kfs_ctrl``
-itself fails inside the unit, as described above.
+The overlay request had -85.2 ps in the same check before ``decreasing`` was
+registered. The start pulse and the PPS count to the ingress have 1,226.6
+and 1,226.9 ps, against 665.2 and 647.1 ps before the changes to
+``kfs_ctrl``. The filterbank's links to the DMA have 1,038.6 ps or more. The
+seven bounds are taken from runs before the search, on RTL that the search
+did not change.
 
 Not measured
 ------------

@@ -390,7 +390,7 @@ module kfs_ctrl
     decode_d.control_hit = (setup_address == ADDR_CONTROL);
     decode_d.irq_status_hit = (setup_address == ADDR_IRQ_STATUS);
     decode_d.fft_overflow_hit = (setup_address == ADDR_FFT_OVERFLOW);
-    decode_d.pps_period_hit = (setup_address == ADDR_PPS_PERIOD);
+    decode_d.pps_period_hit = apb_pwrite & ~setup_strobe_error & (setup_address == ADDR_PPS_PERIOD);
     decode_d.curve_count_hit = (setup_address == ADDR_SEARCH_CURVE_COUNT);
     decode_d.candidate_pop_hit = (setup_address == ADDR_CANDIDATE_DATA3) & ~apb_pwrite;
     decode_d.command = apb_pwdata[3:0];
@@ -430,9 +430,175 @@ module kfs_ctrl
     endcase
   end
 
+  // PPS COUNT COPY
+  // The PPS count is kept here a second time with its successor in a
+  // register, so that neither the ingress time port nor PRDATA waits on a
+  // 32-bit carry. It counts the same accepted and missing edges as u_pps.
+  logic [PPS_COUNT_W-1:0] pps_count_q;
+  logic [PPS_COUNT_W-1:0] pps_count_next_q;
+  logic [PPS_COUNT_W-1:0] pps_count_now;  // count of this cycle's pin beat
+  logic [PPS_COUNT_W-1:0] pps_time_count;  // u_pps counts, compared by the checker
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pps_count_q      <= '0;
+      pps_count_next_q <= PPS_COUNT_W'(1);
+    end else if (pps_accept || pps_missing) begin
+      pps_count_q      <= pps_count_next_q;
+      pps_count_next_q <= pps_count_next_q + 1'b1;
+    end
+  end
+
+  // A read never meets a PPS_PERIOD write, so PPS_COUNT reads the time port
+  assign pps_count_now = pps_accept ? pps_count_next_q : pps_count_q;
+
+  // READ SELECT
+  // A register that only an APB write changes is read in the setup phase,
+  // because no write completes between setup and access. Status, interrupt
+  // status, counters, the PPS time base, the table answer and the values from
+  // other units can change in that cycle, so they are read in the access
+  // cycle through a one-hot select taken at setup.
+  typedef struct packed {
+    logic             status;
+    logic             config_count;
+    logic             irq_status;
+    logic             fft_overflow;
+    logic [RINGS-1:0] ring_head;
+    logic             latch_spectrum_low;
+    logic             latch_spectrum_high;
+    logic             latch_offset;
+    logic             latch_count;
+    logic             pps_count;
+    logic             search_status;
+    logic             candidate_level;
+    logic [3:0]       candidate;
+  } kfs_ctrl_read_select_t;
+
+  logic                         setup_ring_select;
+  logic                  [31:0] setup_data;
+  kfs_ctrl_read_select_t        setup_select;
+  logic                  [31:0] held_data_q;
+  kfs_ctrl_read_select_t        read_select_q;
+
+  assign setup_ring_select = setup_address[6];
+
+  always_comb begin
+    setup_data   = '0;
+    setup_select = '0;
+
+    if (setup_address[1:0] != 2'b00) begin
+      setup_data = '0;
+    end else if (setup_ring_hit) begin
+      unique case (setup_ring_offset)
+        RING_CONTROL:   setup_data = {31'd0, ring_q[setup_ring_select].enable};
+        RING_BASE_LO:   setup_data = {ring_q[setup_ring_select].base[31:12], 12'd0};
+        RING_BASE_HI:   setup_data = ring_q[setup_ring_select].base[63:32];
+        RING_SIZE:      setup_data = {ring_q[setup_ring_select].size, 12'd0};
+        RING_TAIL:      setup_data = ring_q[setup_ring_select].tail;
+        RING_HEAD:      setup_select.ring_head[setup_ring_select] = 1'b1;
+        RING_IRQ_COUNT: setup_data = {16'd0, ring_q[setup_ring_select].irq_count};
+        default:        setup_data = ring_q[setup_ring_select].irq_timeout;
+      endcase
+    end else if (setup_table_hit && !decode_d.table_path) begin
+      setup_data = {{(32 - TABLE_INDEX_W) {1'b0}}, table_index_q[setup_address[4:3]]};
+    end else begin
+      unique case (setup_address)
+        ADDR_ID:           setup_data = ID_VALUE;
+        ADDR_BUILD:        setup_data = LOG2_POINTS;
+        ADDR_CONTROL:      setup_data = '0;
+        ADDR_STATUS:       setup_select.status = 1'b1;
+        ADDR_COMMIT_LO:    setup_data = commit_low_q;
+        ADDR_COMMIT_HI:    setup_data = {16'd0, commit_high_q};
+        ADDR_CONFIG_COUNT: setup_select.config_count = 1'b1;
+        ADDR_IRQ_STATUS:   setup_select.irq_status = 1'b1;
+        ADDR_IRQ_ENABLE:   setup_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
+        ADDR_FFT_OVERFLOW: setup_select.fft_overflow = 1'b1;
+
+        ADDR_FFT_SHIFT: setup_data = {15'd0, shadow_q.fft_shift};
+        ADDR_STOKES_SHIFT: setup_data = {27'd0, shadow_q.stokes_shift};
+        ADDR_SK_M: setup_data = {23'd0, shadow_q.sk_m};
+        ADDR_SK_S2_SHIFT: setup_data = {27'd0, shadow_q.sk_s2_shift};
+        ADDR_SK_T_LO: setup_data = {16'd0, shadow_q.sk_t_lo};
+        ADDR_SK_T_HI: setup_data = {16'd0, shadow_q.sk_t_hi};
+        ADDR_INTEG_LENGTH: setup_data = {15'd0, shadow_q.integ_length};
+        ADDR_FB_CONTROL:
+        setup_data = {
+          11'd0,
+          shadow_q.fb_shift,
+          6'd0,
+          shadow_q.fb_bits,
+          1'b0,
+          shadow_q.fb_channel_log2,
+          3'd0,
+          shadow_q.fb_enable
+        };
+        ADDR_FB_TIME_SUM: setup_data = {23'd0, shadow_q.fb_time_sum};
+        ADDR_DIODE_CONTROL:
+        setup_data = {16'd0, shadow_q.diode_settle, 7'd0, shadow_q.diode_enable};
+        ADDR_DIODE_PERIOD: setup_data = {16'd0, shadow_q.diode_period};
+        ADDR_DIODE_ON: setup_data = {16'd0, shadow_q.diode_on};
+        ADDR_SOURCE_CONTROL:
+        setup_data = {
+          8'd0,
+          shadow_q.source_noise_amplitude,
+          shadow_q.source_tone_amplitude,
+          7'd0,
+          shadow_q.source_enable
+        };
+        ADDR_SOURCE_TONE_STEP: setup_data = shadow_q.source_tone_step;
+        ADDR_SEARCH_CONTROL:
+        setup_data = {
+          shadow_q.search_hold,
+          3'd0,
+          shadow_q.search_groups,
+          4'd0,
+          shadow_q.search_shift,
+          shadow_q.search_widths,
+          3'd0,
+          shadow_q.search_enable
+        };
+        ADDR_SEARCH_K0: setup_data = {8'd0, shadow_q.search_k0};
+        ADDR_SEARCH_DK: setup_data = {16'd0, shadow_q.search_dk};
+        ADDR_SEARCH_THRESHOLD: setup_data = {16'd0, shadow_q.search_threshold};
+
+        ADDR_INGRESS_CONTROL:
+        setup_data = {16'd0, live_q.overrange_level, 7'd0, live_q.align_check_enable};
+        ADDR_HISTOGRAM_CYCLES: setup_data = live_q.histogram_cycles;
+        ADDR_HISTOGRAM_CONTROL: setup_data = '0;
+
+        ADDR_PPS_PERIOD: setup_data = pps_period_q;
+        ADDR_PPS_TOLERANCE: setup_data = {16'd0, pps_tolerance_q};
+        ADDR_PPS_LATCH_SPECTRUM_LO: setup_select.latch_spectrum_low = 1'b1;
+        ADDR_PPS_LATCH_SPECTRUM_HI: setup_select.latch_spectrum_high = 1'b1;
+        ADDR_PPS_LATCH_OFFSET: setup_select.latch_offset = 1'b1;
+        ADDR_PPS_LATCH_COUNT: setup_select.latch_count = 1'b1;
+        ADDR_PPS_COUNT: setup_select.pps_count = 1'b1;
+
+        ADDR_SEARCH_STATUS: setup_select.search_status = 1'b1;
+        ADDR_SEARCH_CURVE_COUNT: setup_data = {19'd0, curve_count_q};
+        ADDR_CANDIDATE_LEVEL: setup_select.candidate_level = 1'b1;
+        ADDR_CANDIDATE_DATA0: setup_select.candidate[0] = 1'b1;
+        ADDR_CANDIDATE_DATA1: setup_select.candidate[1] = 1'b1;
+        ADDR_CANDIDATE_DATA2: setup_select.candidate[2] = 1'b1;
+        ADDR_CANDIDATE_DATA3: setup_select.candidate[3] = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_data_q   <= '0;
+      read_select_q <= '0;
+    end else if (setup_load) begin
+      held_data_q   <= setup_data;
+      read_select_q <= setup_select;
+    end
+  end
+
   // READ DATA
   logic [31:0] status_word;
-  logic [31:0] read_data;
+  logic [31:0] access_data;
 
   assign status_word = {
     20'd0,
@@ -451,119 +617,70 @@ module kfs_ctrl
   };
 
   always_comb begin
-    read_data = '0;
-
-    if (address_q[1:0] != 2'b00) begin
-      read_data = '0;
-    end else if (decode_q.ring_hit) begin
-      unique case (ring_offset)
-        RING_CONTROL:   read_data = {31'd0, ring_q[ring_select].enable};
-        RING_BASE_LO:   read_data = {ring_q[ring_select].base[31:12], 12'd0};
-        RING_BASE_HI:   read_data = ring_q[ring_select].base[63:32];
-        RING_SIZE:      read_data = {ring_q[ring_select].size, 12'd0};
-        RING_TAIL:      read_data = ring_q[ring_select].tail;
-        RING_HEAD:      read_data = dma_ctrl_head[ring_select];
-        RING_IRQ_COUNT: read_data = {16'd0, ring_q[ring_select].irq_count};
-        default:        read_data = ring_q[ring_select].irq_timeout;
-      endcase
-    end else if (decode_q.stat_hit) begin
-      read_data = stat_count[stat_select];
-    end else if (decode_q.table_hit) begin
-      read_data = {{(32 - TABLE_INDEX_W) {1'b0}}, table_index_q[table_window]};
-    end else begin
-      unique case (address_q)
-        ADDR_ID:           read_data = ID_VALUE;
-        ADDR_BUILD:        read_data = LOG2_POINTS;
-        ADDR_CONTROL:      read_data = '0;
-        ADDR_STATUS:       read_data = status_word;
-        ADDR_COMMIT_LO:    read_data = commit_low_q;
-        ADDR_COMMIT_HI:    read_data = {16'd0, commit_high_q};
-        ADDR_CONFIG_COUNT: read_data = {filterbank_ctrl_config_count, ingress_ctrl_config_count};
-        ADDR_IRQ_STATUS:   read_data = {{(32 - IRQ_W) {1'b0}}, irq_status_q};
-        ADDR_IRQ_ENABLE:   read_data = {{(32 - IRQ_W) {1'b0}}, irq_enable_q};
-        ADDR_FFT_OVERFLOW: read_data = {15'd0, fft_overflow_q};
-
-        ADDR_FFT_SHIFT: read_data = {15'd0, shadow_q.fft_shift};
-        ADDR_STOKES_SHIFT: read_data = {27'd0, shadow_q.stokes_shift};
-        ADDR_SK_M: read_data = {23'd0, shadow_q.sk_m};
-        ADDR_SK_S2_SHIFT: read_data = {27'd0, shadow_q.sk_s2_shift};
-        ADDR_SK_T_LO: read_data = {16'd0, shadow_q.sk_t_lo};
-        ADDR_SK_T_HI: read_data = {16'd0, shadow_q.sk_t_hi};
-        ADDR_INTEG_LENGTH: read_data = {15'd0, shadow_q.integ_length};
-        ADDR_FB_CONTROL:
-        read_data = {
-          11'd0,
-          shadow_q.fb_shift,
-          6'd0,
-          shadow_q.fb_bits,
-          1'b0,
-          shadow_q.fb_channel_log2,
-          3'd0,
-          shadow_q.fb_enable
-        };
-        ADDR_FB_TIME_SUM: read_data = {23'd0, shadow_q.fb_time_sum};
-        ADDR_DIODE_CONTROL: read_data = {16'd0, shadow_q.diode_settle, 7'd0, shadow_q.diode_enable};
-        ADDR_DIODE_PERIOD: read_data = {16'd0, shadow_q.diode_period};
-        ADDR_DIODE_ON: read_data = {16'd0, shadow_q.diode_on};
-        ADDR_SOURCE_CONTROL:
-        read_data = {
-          8'd0,
-          shadow_q.source_noise_amplitude,
-          shadow_q.source_tone_amplitude,
-          7'd0,
-          shadow_q.source_enable
-        };
-        ADDR_SOURCE_TONE_STEP: read_data = shadow_q.source_tone_step;
-        ADDR_SEARCH_CONTROL:
-        read_data = {
-          shadow_q.search_hold,
-          3'd0,
-          shadow_q.search_groups,
-          4'd0,
-          shadow_q.search_shift,
-          shadow_q.search_widths,
-          3'd0,
-          shadow_q.search_enable
-        };
-        ADDR_SEARCH_K0: read_data = {8'd0, shadow_q.search_k0};
-        ADDR_SEARCH_DK: read_data = {16'd0, shadow_q.search_dk};
-        ADDR_SEARCH_THRESHOLD: read_data = {16'd0, shadow_q.search_threshold};
-
-        ADDR_INGRESS_CONTROL:
-        read_data = {16'd0, live_q.overrange_level, 7'd0, live_q.align_check_enable};
-        ADDR_HISTOGRAM_CYCLES: read_data = live_q.histogram_cycles;
-        ADDR_HISTOGRAM_CONTROL: read_data = '0;
-
-        ADDR_PPS_PERIOD: read_data = pps_period_q;
-        ADDR_PPS_TOLERANCE: read_data = {16'd0, pps_tolerance_q};
-        ADDR_PPS_LATCH_SPECTRUM_LO: read_data = latch_spectrum[31:0];
-        ADDR_PPS_LATCH_SPECTRUM_HI:
-        read_data = {latch_valid, 15'd0, latch_spectrum[SPECTRUM_W-1:32]};
-        ADDR_PPS_LATCH_OFFSET: read_data = latch_offset;
-        ADDR_PPS_LATCH_COUNT: read_data = latch_pps_count;
-        ADDR_PPS_COUNT: read_data = read_pps_count;
-
-        ADDR_SEARCH_STATUS:
-        read_data = {
-          25'd0,
-          dedisp_ctrl_reason,
-          2'd0,
-          dedisp_ctrl_reason != SEARCH_ADMITTED,
-          dedisp_ctrl_searching
-        };
-        ADDR_SEARCH_CURVE_COUNT: read_data = {19'd0, curve_count_q};
-        ADDR_CANDIDATE_LEVEL: read_data = {25'd0, dedisp_ctrl_level};
-        ADDR_CANDIDATE_DATA0: read_data = dedisp_ctrl_head.spectrum[31:0];
-        ADDR_CANDIDATE_DATA1:
-        read_data = {
-          dedisp_ctrl_head.merged,
-          dedisp_ctrl_head.trial,
-          dedisp_ctrl_head.spectrum[SPECTRUM_W-1:32]
-        };
-        ADDR_CANDIDATE_DATA2: read_data = dedisp_ctrl_head.score;
-        ADDR_CANDIDATE_DATA3: read_data = {1'b0, dedisp_ctrl_head.width, dedisp_ctrl_head.sigma};
-        default: ;
-      endcase
+    access_data = '0;
+    if (read_select_q.status) begin
+      access_data |= status_word;
+    end
+    if (read_select_q.config_count) begin
+      access_data |= {filterbank_ctrl_config_count, ingress_ctrl_config_count};
+    end
+    if (read_select_q.irq_status) begin
+      access_data |= {{(32 - IRQ_W) {1'b0}}, irq_status_q};
+    end
+    if (read_select_q.fft_overflow) begin
+      access_data |= {15'd0, fft_overflow_q};
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      if (read_select_q.ring_head[r]) begin
+        access_data |= dma_ctrl_head[r];
+      end
+    end
+    if (decode_q.stat_hit && address_q[1:0] == 2'b00) begin
+      access_data |= stat_count[stat_select];
+    end
+    if (read_select_q.latch_spectrum_low) begin
+      access_data |= latch_spectrum[31:0];
+    end
+    if (read_select_q.latch_spectrum_high) begin
+      access_data |= {latch_valid, 15'd0, latch_spectrum[SPECTRUM_W-1:32]};
+    end
+    if (read_select_q.latch_offset) begin
+      access_data |= latch_offset;
+    end
+    if (read_select_q.latch_count) begin
+      access_data |= latch_pps_count;
+    end
+    if (read_select_q.pps_count) begin
+      access_data |= pps_count_now;
+    end
+    if (read_select_q.search_status) begin
+      access_data |= {
+        25'd0,
+        dedisp_ctrl_reason,
+        2'd0,
+        dedisp_ctrl_reason != SEARCH_ADMITTED,
+        dedisp_ctrl_searching
+      };
+    end
+    if (read_select_q.candidate_level) begin
+      access_data |= {25'd0, dedisp_ctrl_level};
+    end
+    if (read_select_q.candidate[0]) begin
+      access_data |= dedisp_ctrl_head.spectrum[31:0];
+    end
+    if (read_select_q.candidate[1]) begin
+      access_data |= {
+        dedisp_ctrl_head.merged, dedisp_ctrl_head.trial, dedisp_ctrl_head.spectrum[SPECTRUM_W-1:32]
+      };
+    end
+    if (read_select_q.candidate[2]) begin
+      access_data |= dedisp_ctrl_head.score;
+    end
+    if (read_select_q.candidate[3]) begin
+      access_data |= {1'b0, dedisp_ctrl_head.width, dedisp_ctrl_head.sigma};
+    end
+    if (table_path) begin
+      access_data |= table_rdata;
     end
   end
 
@@ -619,7 +736,7 @@ module kfs_ctrl
   end
 
   assign apb_pready = alive_q & (~table_path | table_done);
-  assign apb_prdata = table_path ? table_rdata : read_data;
+  assign apb_prdata = held_data_q | access_data;
   assign apb_pslverr = access & apb_pready & access_error;
   assign write_enable = access & alive_q & decode_q.write & ~table_path & ~access_error;
 
@@ -629,6 +746,32 @@ module kfs_ctrl
   // candidate entry is reserved and reads 0
   logic unused_inputs;
   assign unused_inputs = ^apb_pprot ^ dedisp_ctrl_head.reserved;
+
+  // The time port and PPS_COUNT take the copy of the count
+  logic unused_pps_counts;
+  assign unused_pps_counts = ^pps_time_count ^ (^read_pps_count);
+
+  // SETUP COMMANDS
+  // APB4 follows every setup phase with its access phase, and a register
+  // access completes in its first access cycle once the reset has released.
+  // A STOP and a PPS_PERIOD write act on the start pulse and the PPS checker
+  // in that cycle, so their strobes are taken from the registered setup
+  // rather than from PSEL and PENABLE, which arrive too late for both.
+  logic setup_seen_q;  // the cycle before held a setup phase
+  logic command_cycle;
+  logic stop_command;  // a STOP write, which is refused only for its format
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_seen_q <= 1'b0;
+    end else begin
+      setup_seen_q <= setup_load;
+    end
+  end
+
+  assign command_cycle = setup_seen_q & alive_q;
+  assign stop_command = decode_q.write & decode_q.control_hit & command[COMMAND_STOP]
+                      & ~decode_q.strobe_error & ~decode_q.command_several;
 
   // WRITE STROBES
   logic control_write;
@@ -640,7 +783,7 @@ module kfs_ctrl
   assign control_write   = write_enable & decode_q.control_hit;
   assign start_write     = control_write & command[COMMAND_START];
   assign start_pps_write = control_write & command[COMMAND_START_PPS];
-  assign stop_write      = control_write & command[COMMAND_STOP];
+  assign stop_write      = command_cycle & stop_command;
   assign arm_write       = control_write & command[COMMAND_ARM];
   assign stats_clear     = control_write & apb_pwdata[COMMAND_STATS_CLEAR];
 
@@ -756,9 +899,9 @@ module kfs_ctrl
   end
 
   // Decoded apart from write_enable, because the ARM refusal reads the PPS
-  // accept and would otherwise close a loop. PPS_PERIOD fails only on strobes.
-  assign pps_period_write = access & alive_q & decode_q.write & decode_q.pps_period_hit
-                          & ~decode_q.strobe_error;
+  // accept and would otherwise close a loop. PPS_PERIOD fails only on strobes,
+  // so the setup decode holds the whole condition.
+  assign pps_period_write = command_cycle & decode_q.pps_period_hit;
 
   // RING REGISTERS
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
@@ -874,7 +1017,7 @@ module kfs_ctrl
       .missing           (pps_missing),
       .doubled           (pps_doubled),
       .locked            (pps_locked),
-      .time_pps_count    (ctrl_ingress_pps_count),
+      .time_pps_count    (pps_time_count),
       .time_sample_offset(ctrl_ingress_sample_offset),
       .read_pps_count    (read_pps_count),
       .latch_spectrum    (latch_spectrum),
@@ -951,8 +1094,9 @@ module kfs_ctrl
 
 
   // OUTPUTS
-  assign irq               = |(irq_status_q & irq_enable_q);
-  assign ctrl_ingress_live = live_q;
-  assign ctrl_dma_ring     = ring_q;
+  assign irq                    = |(irq_status_q & irq_enable_q);
+  assign ctrl_ingress_pps_count = pps_count_now;
+  assign ctrl_ingress_live      = live_q;
+  assign ctrl_dma_ring          = ring_q;
 
 endmodule

@@ -371,4 +371,28 @@ module kfs_ctrl_checker
       table_req.tag
   ) + 1'b1);
 
+  // SETUP TIMING
+  // Registers read at setup must not change before the access completes, the
+  // STOP and PPS_PERIOD strobes taken from the setup must meet a completing
+  // access, and the copy of the PPS count must follow the count of u_pps.
+  a_command_cycle_is_access :
+  assert property (@(posedge clk) disable iff (!rst_n) kfs_ctrl.command_cycle |-> access);
+
+  a_setup_command_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kfs_ctrl.stop_write || kfs_ctrl.pps_period_write |-> access && apb_pready && !apb_pslverr);
+
+  a_setup_read_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && apb_pready |-> kfs_ctrl.held_data_q == kfs_ctrl.setup_data
+                           && kfs_ctrl.read_select_q == kfs_ctrl.setup_select);
+
+  a_pps_time_count_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kfs_ctrl.ctrl_ingress_pps_count == kfs_ctrl.pps_time_count);
+
+  a_pps_read_count_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !kfs_ctrl.pps_period_write |-> kfs_ctrl.pps_count_now == kfs_ctrl.read_pps_count);
+
 endmodule

@@ -449,7 +449,16 @@ module kfs_dedisp_curve
     end
   end
 
-  assign decreasing = last_entry_q < first_entry_q;
+  // The order is registered, because the walk's value address and the port's
+  // request sit behind it. The ends settle early in the scan, long before the
+  // verdict, and the walk starts only after an admitting verdict.
+  logic decreasing_q;
+
+  always_ff @(posedge clk) begin
+    decreasing_q <= last_entry_q < first_entry_q;
+  end
+
+  assign decreasing = decreasing_q;
 
   // TRIAL PASS
   // Both passes run the same pipeline. The first sums the fit and the rate,
@@ -629,7 +638,7 @@ module kfs_dedisp_curve
   always_comb begin
     if (!channels_ok_q) begin
       reason_next = SEARCH_REFUSED_CHANNELS;
-    end else if ((last_entry_q >= first_entry_q) ? falls_q : rises_q) begin
+    end else if (decreasing_q ? rises_q : falls_q) begin
       reason_next = SEARCH_REFUSED_CURVE;
     end else if (!diode_ok_q) begin
       reason_next = SEARCH_REFUSED_DIODE;
