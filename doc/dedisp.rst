@@ -958,8 +958,10 @@ Case                       What it checks
                            CHAIN_BUSY falls after a STOP, with the pushed candidates checked
 ``search_heaviest``        the heaviest loads of the size at S = 1 and S = 2 from the Sizes
                            table, with the walk-rule and deadline assertions on
-``search_reference``       make targets only: the reference configuration at full size with a
-                           dispersed pulse
+``search_reference``       make targets only: the reference configuration at full size for 850
+                           records, so the last 30 walks carry the full load, with a dispersed
+                           pulse found at its trial, width and spectrum, entries against the
+                           model and series against the NumPy brute force
 =========================  =====================================================================
 
 A run end falls inside a walk only at S of 2 or more, with a walk longer than

@@ -1,21 +1,37 @@
 #!/usr/bin/env bash
-# Full-size run: build at LOG2_POINTS 17, play the full-size scenario, then measure the targets.
+# Full-size run: build at LOG2_POINTS 17, play the full-size scenarios, then measure the targets.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 export KFS_TB_LOG2=17
+build_dir=${KFS_TB_BUILD:-build/top}
 failed=0
 passed=0
 if ! dv/tb/build.sh 17 rtl; then
   echo "FAIL: testbench did not build at LOG2_POINTS 17"
-  echo "full-size: 0 passed, 2 failed"
+  echo "full-size: 0 passed, 4 failed"
   exit 1
 fi
-if KFS_TB_TIMEOUT=${KFS_TB_TIMEOUT:-7200} dv/tb/run_case.sh full_size; then
+for name in full_size search_reference; do
+  if KFS_TB_TIMEOUT=${KFS_TB_TIMEOUT:-7200} dv/tb/run_case.sh "$name"; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+
+# The reference search case also checks the model's own result on the files
+# that run_case.sh generated, because the chain model needs about 17 GB at
+# this length and is not run twice.
+case_dir=$build_dir/search_reference
+if PYTHONPATH=dv/model python3 dv/tests/cases/search_reference.py "$case_dir"; then
+  echo "PASS: search_reference on the model"
   passed=$((passed + 1))
 else
+  echo "FAIL: search_reference on the model"
   failed=$((failed + 1))
 fi
+
 if python3 dv/tb/targets_rtl.py --log2-points 17; then
   echo "PASS: targets on the RTL"
   passed=$((passed + 1))

@@ -40,7 +40,7 @@ cases=(
 )
 # Cases at full size run from dv/tb/run_full.sh, and white_noise_13 and
 # full_rate_13 from syn/netlist_test
-elsewhere=" full_size full_rate_full_size white_noise_13 full_rate_13 "
+elsewhere=" full_size full_rate_full_size search_reference white_noise_13 full_rate_13 "
 for file in dv/tests/cases/*.py; do
   [ -f "$file" ] || continue
   name=$(basename "$file" .py)

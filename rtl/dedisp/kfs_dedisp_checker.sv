@@ -112,8 +112,8 @@ module kfs_dedisp_checker
 
   a_request_in_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request |-> dedisp_filterbank_overlay.address >= OVERLAY_ADDR_W'(REGION_FIRST)
-               && dedisp_filterbank_overlay.address < OVERLAY_ADDR_W'(REGION_END));
+      request |-> 32'(dedisp_filterbank_overlay.address) >= REGION_FIRST
+               && 32'(dedisp_filterbank_overlay.address) < REGION_END);
 
   // Before an admitting verdict the only requests are value-store writes,
   // words R_0 to R_0 + 2Q - 1 of the loaded c.
