@@ -36,9 +36,14 @@ export ADDER_MAP_FILE :=
 # neighbours and left about 1,100 shorts over the next macro, whose
 # obstruction covers M1 to M4. A 6 um halo leaves a 12 um channel, and the
 # lower utilization gives the room that the wider halos take.
+# kfs_separate at 13 has 256 of the same macro. At 40% and 2 um the macro
+# placer found no solution, and with 6 um halos it needs the core at 12%.
 ifeq ($(KFS_TOP),kfs_pfb_memory)
 export MACRO_PLACE_HALO = 6 6
 export CORE_UTILIZATION ?= 30
+else ifeq ($(KFS_TOP),kfs_separate)
+export MACRO_PLACE_HALO = 6 6
+export CORE_UTILIZATION ?= 12
 else
 export MACRO_PLACE_HALO = 2 2
 endif
@@ -49,7 +54,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # got no M4 to M5 via on VDD and failed the final connectivity check
 # (PSM-0069). The pieces with that macro get the denser M5 straps of
 # pdn_narrow.tcl.
-KFS_NARROW_MACRO_TOPS = kfs_pfb_memory kfs_integrator
+KFS_NARROW_MACRO_TOPS = kfs_pfb_memory kfs_integrator kfs_separate
 ifneq ($(filter $(KFS_TOP),$(KFS_NARROW_MACRO_TOPS)),)
 export PDN_TCL = $(KFS_ROOT)/syn/pdn_narrow.tcl
 endif
