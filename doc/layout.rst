@@ -625,6 +625,16 @@ the check. Every row passed
      - 0
      - 1,743
      - pass
+   * - ``kfs_dma_ring:13:RING=0``
+     - 48,455, 54,180
+     - 0
+     - 307.8
+     - 743.4
+     - 62.1
+     - 17.6
+     - 0
+     - 3,733
+     - pass
 
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
