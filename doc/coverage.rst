@@ -102,15 +102,13 @@ In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
 The last run of ``.ci/run``, on a clean clone of this tree before its last
-changes to documents, case comments, the layout configuration, the netlist
-reset check and the form of one constant in the integrator checker (same
-value, and the integrator unit test passes with it), passed every step in
-1,651 s (27 minutes 31 seconds), beside one layout run in detailed routing for
-all of it and a full-size target run for its first 25 minutes: lint 22 s, elab
-36 s, coverage 1,049 s (the top-level suite 1,046 s, 85 of 85 runs, and
-``ram_unit`` 608 s of it), mutants 543 s (35 of 36 caught and the survivor
-proved equivalent, see Mutants below) and formal beside them, all 28 tasks
-passing. An earlier run, beside two layout runs that held free memory under 2
+changes to the layout note, this note and the README, passed every step in
+1,829 s (30 minutes 29 seconds),
+beside a layout run and smaller builds: lint 24 s, elab 31 s, coverage
+1,152 s (the top-level suite 1,149 s, 85 of 85 runs), mutants 621 s (35 of
+36 caught and the survivor proved equivalent, see Mutants below) and formal
+beside them, all 28 tasks passing. The run before it, 1,651 s, gave the same
+results. An earlier run, beside two layout runs that held free memory under 2
 GB, failed on two time limits: the coverage build of the control unit test
 passed its 600 s limit (it takes about 8 minutes on a loaded machine), and the
 ``ctrl`` proof its 10-minute sby limit. Both limits were raised (900 s and 30

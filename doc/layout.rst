@@ -176,7 +176,7 @@ The choices follow from these counts.
   less become flops, and at 10 that turns the 64 reorder banks of
   ``kfs_separate`` into 248,000 cells. At 13 the banks hold 128 words, go into
   stand-in macros, and the unit has 42,000 cells, so ``kfs_separate`` is laid
-  out at 13.
+  out at 13 (it has no layout yet, see Not laid out).
 - ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
   fit whole.
 - The FFT is laid out by submodule. ``kfs_fft``, ``kfs_fft_rotator`` and
@@ -738,19 +738,44 @@ again on a write-data path into the macro, in 1,743 s alone with eight
 threads, and peaked at 12.5 GB. An earlier run had been stopped in the first
 iteration of detailed routing to free memory and counts as no attempt.
 
-Not run
--------
+Ring 0 of ``kfs_dma`` at 13 passed its first run (row above), in 3,733 s
+with eight threads. Its first hour overlapped the early steps of
+``kfs_separate``, which was paused before its placement for the 17 minutes
+that this run spent in detailed routing, where it peaked at 20.2 GB. Its worst
+hold path at BC (+17.6 ps) is into a FIFO macro, with the 30 ps repair of the
+DMA ring pieces.
 
-``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at 13 have no layout yet.
-Each has 42,000 to 45,000 cells and needs the machine alone, and no run of
-either has started. No attempt counts for them.
+Not laid out
+------------
+
+``kfs_separate`` at 13 has no layout. It has 42,655 cells and 256
+``fakeram7_64x21`` macros, the reorder banks, and no run has reached the end
+of detailed routing on this machine of 23 GB.
+
+* With the 2 µm halo at 40% utilization the macro placer found no solution
+  (MPL-0040) and the run stopped in its floorplan.
+* ``syn/config.mk`` now gives the piece the 6 µm halo that these macros need
+  for pin access (see ``kfs_pfb_memory`` above), 12% utilization, and the M5
+  straps of ``syn/pdn_narrow.tcl``. Floorplan trials placed the macros at 6 µm
+  with 12%, 5 µm with 20% and 4 µm with 18%, and failed at 6 µm with 16% and
+  20%.
+* The 6 µm, 12% run was killed by the kernel for memory in the first iteration
+  of detailed routing, at 24.3 GB, first with eight threads and then, from
+  its own global-route database, with four. A run at 4 µm and 18% (a core of
+  121,600 µm² against 182,400 µm²) with four threads was killed the same way
+  at 24.3 GB, 30% into the first iteration. Placement, clock tree and global
+  routing had passed in each, and beside the last two only small builds ran,
+  under 1 GB together.
+
+Runs stopped by memory count as no attempt. Thread count and core size did not
+change the peak, so another run of the same piece cannot fit, and the piece is
+to be split into submodules of about 25,000 cells and 128 macros each, as
+the FFT, PFB, SK, Stokes and DMA already are.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
 ``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
-ring 1 of the DMA 11.3 to 12.5 GB, a lane stage of 11,000 to 15,600 cells 3.6
-to 5.4 GB, the lane stage with ``STAGE`` 0 (31,600 cells, mostly flops) 15.2
-GB, and ``kfs_ingress`` (34,000 cells) peaked at 11.9 GB. On this machine of
-24 GB two such runs do not fit side by side, so we held each run before
-detailed routing until the one ahead of it had finished. The 42,000 to
-45,000-cell pieces (``kfs_separate`` at 13 and ring 0 of ``kfs_dma`` at 13)
-must run alone.
+ring 1 of the DMA 11.3 to 12.5 GB and ring 0 at 13 20.2 GB, a lane stage of
+11,000 to 15,600 cells 3.6 to 5.4 GB, the lane stage with ``STAGE`` 0 (31,600
+cells, mostly flops) 15.2 GB, and ``kfs_ingress`` (34,000 cells) peaked at
+11.9 GB. On this machine two such runs do not fit side by side, so each run
+was held before detailed routing until the one ahead of it had finished.

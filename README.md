@@ -135,8 +135,8 @@ initial state on fixed seeds.
 | Line and branch coverage, 2^10 suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.0% lines, 97.7% branches, cover points all hit but `filterbank_record_aborted` (Known issues), 29 points excluded by 18 rules, each with its reason | `make coverage` |
 | Planted faults, the 36 rows of `dv/mutants/mutants.tsv` (18 control, 18 data) | every one caught, at most two waived as equivalent | 35 of 36 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity | every task passes, a bounded one with its depth | 28 of 28 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), and every table answer within its unit's bound. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
-| Wall time of `make ci` | about half an hour | 27 min 31 s for `.ci/run` on a clean clone, beside one layout run and, for its first 25 minutes, the full-size target run (formal beside the rest, ending with them) | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 34 of 36 pieces pass, all at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. `kfs_separate` and ring 0 of `kfs_dma` at 13 are not laid out (see Known issues) | `make pnr` |
+| Wall time of `make ci` | about half an hour | 30 min 29 s for `.ci/run` on a clean clone, beside a layout run and smaller builds (formal beside the rest, ending with them) | `make ci` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 35 of 36 pieces pass, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. `kfs_separate` at 13 is not laid out (see Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` at 13, `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
@@ -195,16 +195,18 @@ Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
 detected and halts the DMA, except for the one case listed below. The block
-is not released, because the layout sign-off of `make pnr` covers only part
-of the design.
+is not released, because one layout piece, `kfs_separate` at 13, has no
+layout yet.
 
 ## Known issues
 
-- Layout sign-off covers 34 of the 36 pieces of `PNR_PIECES`
-  (`doc/layout.rst`, Results, Second attempts and Not run). `kfs_separate`
-  at 13 and ring 0 of `kfs_dma` at 13 have no layout yet, for lack of
-  machine time, and count as no attempt. Detailed routing of a piece needs
-  11 to 15 GB, so the pieces run one at a time on this machine.
+- Layout sign-off covers 35 of the 36 pieces of `PNR_PIECES`
+  (`doc/layout.rst`, Results, Second attempts and Not laid out).
+  `kfs_separate` at 13 (42,655 cells, 256 RAM macros) has no layout: with
+  the halo its macros need, detailed routing was killed for memory at 24.3 GB
+  in its first iteration in three runs (two floorplans, eight and four
+  threads) on this machine of 23 GB. Runs stopped by memory count as no
+  attempt, and the piece is to be split into submodules that fit.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
