@@ -103,11 +103,10 @@ In the last CI run, with the formal jobs one after another, ``make ci`` took
 
 The last run of ``.ci/run``, on a clean clone of this tree before its last
 changes to the layout note, this note and the README, passed every step in
-1,829 s (30 minutes 29 seconds),
-beside a layout run and smaller builds: lint 24 s, elab 31 s, coverage
-1,152 s (the top-level suite 1,149 s, 85 of 85 runs), mutants 621 s (35 of
-36 caught and the survivor proved equivalent, see Mutants below) and formal
-beside them, all 28 tasks passing. The run before it, 1,651 s, gave the same
+1,829 s (30 minutes 29 seconds), beside a layout run and smaller builds: lint
+24 s, elab 31 s, coverage 1,152 s (the top-level suite 1,149 s, 85 of 85
+runs), mutants 621 s (35 of 36 caught and the survivor proved equivalent, see
+Mutants below) and formal beside them, all 28 tasks passing. The run before it, 1,651 s, gave the same
 results. An earlier run, beside two layout runs that held free memory under 2
 GB, failed on two time limits: the coverage build of the control unit test
 passed its 600 s limit (it takes about 8 minutes on a loaded machine), and the

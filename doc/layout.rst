@@ -739,9 +739,9 @@ threads, and peaked at 12.5 GB. An earlier run had been stopped in the first
 iteration of detailed routing to free memory and counts as no attempt.
 
 Ring 0 of ``kfs_dma`` at 13 passed its first run (row above), in 3,733 s
-with eight threads. Its first hour overlapped the early steps of
-``kfs_separate``, which was paused before its placement for the 17 minutes
-that this run spent in detailed routing, where it peaked at 20.2 GB. Its worst
+with eight threads, and peaked at 20.2 GB in detailed routing. Its first hour
+overlapped the early steps of ``kfs_separate``, which was paused in its macro
+placement for the last 17 minutes of this run's detailed routing. Its worst
 hold path at BC (+17.6 ps) is into a FIFO macro, with the 30 ps repair of the
 DMA ring pieces.
 
@@ -767,9 +767,10 @@ of detailed routing on this machine of 23 GB.
   routing had passed in each, and beside the last two only small builds ran,
   under 1 GB together.
 
-Runs stopped by memory count as no attempt. Thread count and core size did not
-change the peak, so another run of the same piece cannot fit, and the piece is
-to be split into submodules of about 25,000 cells and 128 macros each, as
+Runs stopped by memory count as no attempt. With eight or four threads and
+either core, the run reached the machine's memory early in the first
+iteration, so its real need is not known and another run of the same piece
+cannot fit. The piece is to be split into submodules of about 25,000 cells and 128 macros each, as
 the FFT, PFB, SK, Stokes and DMA already are.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
