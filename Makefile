@@ -32,7 +32,8 @@ timing:
 	syn/timing_all.sh
 
 # Layout pieces as module:LOG2_POINTS[:NAME=VALUE,...], one flow run at a time
-PNR_PIECES ?= kfs_rst_sync:10 kfs_ctrl:10 kfs_ingress:10 kfs_integrator:10 kfs_filterbank:10 kfs_separate:13 \
+PNR_PIECES ?= kfs_rst_sync:10 kfs_ctrl:10 kfs_ingress:10 kfs_integrator:10 kfs_filterbank:10 \
+  kfs_separate_frame:13 kfs_separate_half:13:HALF=0 kfs_separate_half:13:HALF=1 kfs_separate_pair:13 \
   $(PNR_FFT_STAGES) kfs_fft_cmul:10 kfs_twiddle:10 kfs_fft_cross:10:LATENCY=146 \
   kfs_fft_frame:10 kfs_fft_rotator_frame:10:LATENCY=98 kfs_fft_rotator_frame:10:LATENCY=127 \
   kfs_fft_rotator_frame:10:LATENCY=138 kfs_fft_rotator_frame:10:LATENCY=143 \

@@ -154,7 +154,7 @@ The current entries are:
      - Packages whose functions only run during elaboration (no points).
    * - ``kfs_ram_sp_macro``, ``kfs_ram_rf_macro``, ``kfs_dma``, ``kfs_top``,
        ``kfs_pfb``, ``kfs_fft_rotator``, ``kfs_fft_lane_rotator``,
-       ``kfs_stokes``, ``kfs_sk``
+       ``kfs_stokes``, ``kfs_sk``, ``kfs_separate``
      - Generate blocks, instances and wiring only (no points).
    * - ``has_rotator`` and ``stage_latency`` in ``kfs_fft``
      - Constant functions that size the tag delay, never called at run time.
@@ -164,7 +164,7 @@ The current entries are:
      - Sizes outside 10 to 17 are refused at elaboration.
    * - State default arms in the DMA and in the filterbank table
      - Reset registers that only ever hold named states.
-   * - Clamps in ``halve`` of ``kfs_separate``
+   * - Clamps in ``halve`` of ``kfs_separate_pair``
      - The FFT output lies within +/-131,071, and half of a sum of two such
        values rounds to even inside that range.
 

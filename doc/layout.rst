@@ -20,11 +20,12 @@ named parameters follow. Every other parameter keeps its default.
 A submodule piece is given the parameters that shape its logic, with the
 values of its instances at the piece's size. The FFT stage ``STAGE`` sets the
 delay length and whether the stage applies -j, the rotator index's ``PAIR``
-sets its multiply, and the DMA ring's ``RING`` and ``BEAT_W`` set the FIFO and
-the input word. ``LATENCY`` of the FFT lane stages, rotator frames and
-cross-lane stage is the constant that the piece subtracts from the frame
-position, so it changes the piece's logic, and each piece carries the value
-that ``kfs_fft`` gives its instance at 10. The four rotator frames differ only
+sets its multiply, the DMA ring's ``RING`` and ``BEAT_W`` set the FIFO and
+the input word, and ``HALF`` of the reorder buffer half picks the high half's
+mapping and forward register. ``LATENCY`` of the FFT lane stages, rotator
+frames and cross-lane stage is the constant that the piece subtracts from the
+frame position, so it changes the piece's logic, and each piece carries the
+value that ``kfs_fft`` gives its instance at 10. The four rotator frames differ only
 in it and are four pieces.
 
 We size the pieces from the flow's synthesis step (``KFS_PNR_TARGET=synth
@@ -65,10 +66,22 @@ tap cells of placement.
      - 10
      - 247,790
      - reorder banks in flops
-   * - ``kfs_separate``
+   * - ``kfs_separate_frame``
      - 13
-     - 42,042
-     - whole unit, reorder banks in macros
+     - 1,601
+     - one in ``kfs_separate``
+   * - ``kfs_separate_half`` ``HALF=0``
+     - 13
+     - 17,084
+     - low half, 128 reorder bank macros in the count
+   * - ``kfs_separate_half`` ``HALF=1``
+     - 13
+     - 18,232
+     - high half, 128 reorder bank macros in the count
+   * - ``kfs_separate_pair``
+     - 13
+     - 3,936
+     - one in ``kfs_separate``, no size parameter
    * - ``kfs_stokes``
      - 10
      - 82,202
@@ -174,9 +187,15 @@ The choices follow from these counts.
 
 - ``LOG2_POINTS`` = 10 is the size wherever it works. Arrays of 4,096 bits or
   less become flops, and at 10 that turns the 64 reorder banks of
-  ``kfs_separate`` into 248,000 cells. At 13 the banks hold 128 words, go into
-  stand-in macros, and the unit has 42,000 cells, so ``kfs_separate`` is laid
-  out at 13.
+  ``kfs_separate`` into 248,000 cells. At 13 the banks hold 128 words and go
+  into stand-in macros, so ``kfs_separate`` is laid out at 13.
+- ``kfs_separate`` is laid out by submodule. Whole at 13 it has about 42,000
+  cells and 256 ``fakeram7_64x21`` macros, and in three runs its detailed
+  routing grew past 24 GB in the first iteration. The unit only connects its
+  frame control ``kfs_separate_frame``, the two halves of the reorder buffer
+  (``kfs_separate_half``, 32 banks and 128 macros each) and the pairing and
+  separation ``kfs_separate_pair``. The four pieces add up to 40,853 cells,
+  against 41,209 for the unit synthesized whole from the same RTL.
 - ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
   fit whole.
 - The FFT is laid out by submodule. ``kfs_fft``, ``kfs_fft_rotator`` and
@@ -219,8 +238,8 @@ of its own, and two gates of ``kfs_top``, the OR of the ten busy signals into
 reset synchronizer of ``kfs_top`` is a piece of its own. At the utilization of
 40% its core is narrower than its two flops and detailed placement fails, so
 ``syn/config.mk`` gives this one piece 10%. The FFT pieces hold all of the FFT's logic, and ``kfs_stokes``,
-``kfs_pfb`` and ``kfs_sk`` have none outside their pieces. ``PNR_PIECES`` in the
-Makefile lists every piece.
+``kfs_pfb``, ``kfs_sk`` and ``kfs_separate`` have none outside their pieces.
+``PNR_PIECES`` in the Makefile lists every piece.
 
 Running
 -------

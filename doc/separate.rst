@@ -158,6 +158,33 @@ The checker asserts, on every cycle:
 * the forward register is never reloaded before it is used, and it holds its
   word for at most RAM_READ_LATENCY + 1 cycles.
 
+Submodules
+----------
+
+``kfs_separate`` only connects four submodules, so that the layout can take
+the unit piece by piece. The cut follows the pipeline registers that the unit
+already had, and the timing above is unchanged.
+
+=======================  =========  ================================================
+Module                   Instances  Contents
+=======================  =========  ================================================
+``kfs_separate_frame``   1          frame phase, read run, mapping parities, tag
+                                    and status, stage 1 and 2 control, the reads
+                                    in flight and the output frame beat
+``kfs_separate_half``    2          data registers of four lanes, slot mapping, 32
+                                    banks with their read and write steering, and
+                                    the registers of the returned words
+``kfs_separate_pair``    1          hold register, partner choice, separation and
+                                    the X and Y output registers
+=======================  =========  ================================================
+
+The halves are ``u_low`` (``HALF`` = 0, even FFT lanes) and ``u_high``
+(``HALF`` = 1, odd lanes). Only the high half complements its identity
+mapping, skips the first read of a frame and holds the forward register. The
+low half leaves the inputs for these unused. The checker reads the bank
+accesses and the frame control inside the submodules through these instance
+names.
+
 Memory
 ------
 

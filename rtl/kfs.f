@@ -26,6 +26,9 @@ rtl/fft/kfs_fft_rotator_index.sv
 rtl/fft/kfs_fft_sdf_stage.sv
 rtl/fft/kfs_twiddle.sv
 rtl/fft/kfs_twiddle_table.sv
+rtl/separate/kfs_separate_frame.sv
+rtl/separate/kfs_separate_half.sv
+rtl/separate/kfs_separate_pair.sv
 rtl/separate/kfs_separate.sv
 rtl/stokes/kfs_stokes_channel.sv
 rtl/stokes/kfs_stokes_frame.sv

@@ -37,11 +37,14 @@ export ADDER_MAP_FILE :=
 # obstruction covers M1 to M4. A 6 um halo leaves a 12 um channel, and the
 # lower utilization gives the room that the wider halos take.
 # kfs_separate at 13 has 256 of the same macro. At 40% and 2 um the macro
-# placer found no solution, and with 6 um halos it needs the core at 12%.
+# placer found no solution, and with 6 um halos it needed the core at 12%.
+# The unit is laid out by submodule, and its two buffer halves
+# (kfs_separate_half, 128 macros each) take the same settings, which no run
+# has tried on a half yet.
 ifeq ($(KFS_TOP),kfs_pfb_memory)
 export MACRO_PLACE_HALO = 6 6
 export CORE_UTILIZATION ?= 30
-else ifeq ($(KFS_TOP),kfs_separate)
+else ifeq ($(KFS_TOP),kfs_separate_half)
 export MACRO_PLACE_HALO = 6 6
 export CORE_UTILIZATION ?= 12
 else
@@ -54,7 +57,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # got no M4 to M5 via on VDD and failed the final connectivity check
 # (PSM-0069). The pieces with that macro get the denser M5 straps of
 # pdn_narrow.tcl.
-KFS_NARROW_MACRO_TOPS = kfs_pfb_memory kfs_integrator kfs_separate
+KFS_NARROW_MACRO_TOPS = kfs_pfb_memory kfs_integrator kfs_separate_half
 ifneq ($(filter $(KFS_TOP),$(KFS_NARROW_MACRO_TOPS)),)
 export PDN_TCL = $(KFS_ROOT)/syn/pdn_narrow.tcl
 endif
@@ -81,7 +84,7 @@ export PLACE_DENSITY ?= 0.55
 # so shift registers get no hold buffers from it. kfs_ingress, which also
 # writes a macro, was laid out before this was set and met hold at +2.3 ps.
 KFS_HOLD_MARGIN_TOPS = kfs_sk_control kfs_pfb_memory kfs_integrator \
-                       kfs_filterbank kfs_separate kfs_dma_ring
+                       kfs_filterbank kfs_separate_half kfs_dma_ring
 # Ring 1 of the DMA failed BC hold by 7.1 ps after repair to 10 ps: the
 # clock pin of a fakeregfile_128x64 sits at the end of a long routed branch,
 # and the routed wires took 17 ps from its FIFO write-data paths. The DMA

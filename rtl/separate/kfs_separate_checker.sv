@@ -9,27 +9,47 @@ module kfs_separate_checker
     localparam int unsigned SLOT_W = LOG2_POINTS - 1,
     localparam int unsigned READ_LATENCY = RAM_READ_LATENCY
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
+    input logic clk,
+    input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the frame marks are checked
-    input kfs_frame_t                                           fft_separate_frame,
-    input kfs_frame_t                                           separate_stokes_frame,
-    input logic       [READ_LATENCY-1:0][      2:0]             issued_control_q,
+    input kfs_frame_t fft_separate_frame,
+    input kfs_frame_t separate_stokes_frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                 read_run_q,
-    input logic                                                 separate_busy,
-    input logic       [     PHASE_W-1:0]                        phase_q,
-    input logic                                                 read_s1,
-    input logic                                                 start_s1,
-    input logic                                                 write_s1,
-    input logic                                                 write_end_s1,
-    input logic                                                 write_s2,
-    input logic       [             1:0][      3:0]             lane_read_s1,
-    input logic       [             1:0][      3:0][SLOT_W-1:0] read_slot,
-    input logic       [             1:0][      3:0][SLOT_W-1:0] write_slot_s2,
-    input logic       [             1:0][BANKS-1:0]             bank_read,
-    input logic       [             1:0][BANKS-1:0]             bank_write
+    input logic separate_busy
 );
+
+  // INTERNAL VIEW
+  // The unit only connects its submodules, so the checker reads their signals
+  // by path.
+  logic [PHASE_W-1:0] phase_q;
+  logic read_run_q;
+  logic read_s1;
+  logic start_s1;
+  logic write_s1;
+  logic write_end_s1;
+  logic write_s2;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the returned start is checked
+  logic [READ_LATENCY-1:0][2:0] issued_control_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][3:0] lane_read_s1;
+  logic [1:0][3:0][SLOT_W-1:0] read_slot;
+  logic [1:0][3:0][SLOT_W-1:0] write_slot_s2;
+  logic [1:0][BANKS-1:0] bank_read;
+  logic [1:0][BANKS-1:0] bank_write;
+
+  assign phase_q = kfs_separate.u_frame.phase_q;
+  assign read_run_q = kfs_separate.u_frame.read_run_q;
+  assign read_s1 = kfs_separate.u_frame.read_s1;
+  assign start_s1 = kfs_separate.u_frame.start_s1;
+  assign write_s1 = kfs_separate.u_frame.write_s1;
+  assign write_end_s1 = kfs_separate.u_frame.write_end_s1;
+  assign write_s2 = kfs_separate.u_frame.write_s2;
+  assign issued_control_q = kfs_separate.u_frame.issued_control_q;
+  assign lane_read_s1 = {kfs_separate.u_high.lane_read_s1, kfs_separate.u_low.lane_read_s1};
+  assign read_slot = {kfs_separate.u_high.read_slot, kfs_separate.u_low.read_slot};
+  assign write_slot_s2 = {kfs_separate.u_high.write_slot_s2, kfs_separate.u_low.write_slot_s2};
+  assign bank_read = {kfs_separate.u_high.bank_read, kfs_separate.u_low.bank_read};
+  assign bank_write = {kfs_separate.u_high.bank_write, kfs_separate.u_low.bank_write};
 
   // The checker samples the asynchronous reset as a disable condition.
   /* verilator lint_off SYNCASYNCNET */

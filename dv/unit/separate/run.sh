@@ -15,6 +15,7 @@ for log2_points in ${SIZES:-10 11 12}; do
   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -j 2 ${COVERAGE_DIR:+--coverage-line --coverage-user} \
     --Mdir "${work}/obj" --top-module tb_separate -GLOG2_POINTS="${log2_points}" \
     rtl/common/kfs_pkg.sv rtl/common/kfs_macro_pkg.sv rtl/common/kfs_ram_sp.sv rtl/common/kfs_ram_read_mux.sv \
+    rtl/separate/kfs_separate_frame.sv rtl/separate/kfs_separate_half.sv rtl/separate/kfs_separate_pair.sv \
     rtl/separate/kfs_separate.sv \
     rtl/separate/kfs_separate_checker.sv dv/unit/separate/tb_separate.sv >"${work}/build.log" 2>&1 \
     || { cat "${work}/build.log"; exit 1; }
