@@ -192,7 +192,12 @@ run, and ``syn/report.py`` printed the table below from both runs.
 cells went from 55,026 to 54,968 and its cell area from 8,353.2 to
 8,339.2 µm², which is within the spread from run to run noted below. Its bits
 and macros did not change. The RTL of the other units did not change between
-the runs, so the table is that of the RTL of this tree. Bits are
+the runs, so the table is that of the RTL of this tree.
+``kfs_separate`` was synthesized once more after it was cut into the
+submodules of its layout pieces (``syn/run_synth.sh kfs_separate``, 50
+seconds), and its row is from that run. Its cells went from 41,938 to
+40,797 and its cell area from 5,989.9 to 6,015.1 µm², with the same bits and
+macros, and the totals were summed again. Bits are
 logical bits as the RTL declares them, and macro bits are the nominal
 capacity of the stand-in macros that hold them. Cells are standard cells,
 every instance of a kept module counted.
@@ -237,10 +242,10 @@ every instance of a kept module counted.
      - 4,718,592
      - 5,111,808
      - 64 fakeram7_2048x39
-     - 41,938
-     - 5,989.9
+     - 40,797
+     - 6,015.1
      - 214,646.8
-     - 113
+     - 50
    * - ``kfs_stokes``
      - 0
      - 0
@@ -293,8 +298,8 @@ every instance of a kept module counted.
      - 43,815,040
      - 44,364,544
      - 6,094 macros
-     - 1,570,847
-     - 213,393.3
+     - 1,569,706
+     - 213,418.5
      - 1,856,279.4
      - 3,691
 

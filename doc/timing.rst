@@ -112,7 +112,11 @@ from one synthesis to the next. ``kfs_integrator`` ran again alone after its
 lost-record mark was added (``syn/timing_all.sh kfs_integrator``, 97 seconds,
 0.7 GB peak). Its slack went from 481.3 to 456.1 ps on the same path into
 the header register, and its worst output slack went from 1,061.1 to
-1,083.4 ps (now on ``integrator_busy``).
+1,083.4 ps (now on ``integrator_busy``). ``kfs_separate`` ran again alone
+after it was cut into submodules for layout (``syn/timing_all.sh
+kfs_separate``). Its slack went from 408.0 to 409.4 ps on the same path,
+now into ``u_frame.last_status_q``, and the check of paths between units was
+not repeated, because the unit's port slacks moved by less than 2 ps.
 
 ==================  =======  =====  =======  =======  ==================================================================================
 Unit                Cells    Slack  Input    Output   Worst path
@@ -124,7 +128,7 @@ Unit                Cells    Slack  Input    Output   Worst path
 ``kfs_twiddle``     5,732    555.7  839.1    1,194.6  inside the coarse-fine product
 ``kfs_filterbank``  59,636   300.0  678.0    824.7    ``r3_ctx`` to ``u_pack.s1_low``
 ``kfs_pfb``         96,282   665.4  859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
-``kfs_separate``    33,799   408.0  408.0    1,174.3  ``fft_separate_frame`` to the held status register
+``kfs_separate``    33,891   409.4  409.4    1,174.3  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8  883.8    1,188.8  stage 1 registers to one partial product of stage 2
 ``kfs_sk``          127,737  234.4  445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
 ``kfs_integrator``  45,430   456.1  1,142.3  1,083.4  ``release_data_q`` to the header output

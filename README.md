@@ -107,7 +107,7 @@ initial state on fixed seeds.
 | X-only white noise 20 LSB rms, total Y power over total X power at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone at 0.1 fs, Y over X in the tone channel, reference model, 2^17 | 80 dB down | 86.9 dB | `make model` |
 | On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,815,040 bits, 184,960 below the limit, held in stand-in macros of 44,364,544 bits | `make synth` |
-| Standard cells and cell area at full size, per unit | reported | 1,570,847 cells and 213,393.3 µm² in all (macros 1,856,279.4 µm²) | `make synth` |
+| Standard cells and cell area at full size, per unit | reported | 1,569,706 cells and 213,418.5 µm² in all (macros 1,856,279.4 µm²) | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +112.8 ps (`kfs_stokes`) to +665.4 ps, every unit | `make timing` |
 | Paths between units against their link budget, same run | 0 or more | every one of 69 links, worst margin 467.9 ps, and the five links of `kfs_integrator` again after its last change, worst 664.4 ps (`doc/timing.rst`) | `make timing` |
 | Ports of `kfs_top`, 2^10 | two 64-bit sample lanes with valid, APB4 32-bit, AXI4 128-bit master, PPS, noise-diode output, interrupt | driven and checked by the ADC, APB host, AXI4 slave and PPS models in every top-level run | `make coverage` |
@@ -137,7 +137,7 @@ initial state on fixed seeds.
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity | every task passes, a bounded one with its depth | 28 of 28 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), and every table answer within its unit's bound. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 30 min 29 s for `.ci/run` on a clean clone, beside a layout run and smaller builds (formal beside the rest, ending with them) | `make ci` |
 | Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 35 of 39 pieces pass, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. the four pieces of `kfs_separate` at 13 are not laid out yet (see Known issues) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), `kfs_separate` whole at 13 (before its cut into layout pieces), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
+| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the final `make ci` run on this tree. The
@@ -152,7 +152,8 @@ alone beside layout runs. After the integrator's last change, its full-size
 case and target runs (`dv/tb/run_full.sh`) ran again in 34 minutes beside
 layout and CI runs and gave the same figures. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
 and `kfs_separate` were synthesized and timed again after their busy outputs
-were added, and `kfs_integrator` after its lost-record mark, as the notes on
+were added, and `kfs_integrator` after its lost-record mark and `kfs_separate` after its cut
+into layout pieces, as the notes on
 synthesis and timing say. Units are timed one at a
 time before placement, so the top level is not timed as one block and hold is
 checked only in layout.
