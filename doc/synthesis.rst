@@ -206,7 +206,10 @@ the rows. The value tap and the overlay port took the filterbank from 67,564
 to 67,994 cells and from 9,235.6 to 9,279.8 µm², and its bits and macros did
 not change. ``kfs_ctrl`` gained the search registers and the candidate queue
 reads, and it was not synthesized again, so its row is that of the RTL
-before the search. The RTL of the other units did not change, apart from the
+before the search. ``kfs_separate`` was synthesized once more after it was
+cut into the submodules of its layout pieces (``syn/run_synth.sh
+kfs_separate``, 50 seconds). Its cells went from 41,938 to 40,797 and its
+cell area from 5,989.9 to 6,015.1 µm², with the same bits and macros. The RTL of the other units did not change, apart from the
 search fields of the shared configuration type, which they do not read.
 
 Bits are logical bits as the RTL declares them, and macro bits are the
@@ -253,10 +256,10 @@ cells, every instance of a kept module counted.
      - 4,718,592
      - 5,111,808
      - 64 fakeram7_2048x39
-     - 41,938
-     - 5,989.9
+     - 40,797
+     - 6,015.1
      - 214,646.8
-     - 113
+     - 50
    * - ``kfs_stokes``
      - 0
      - 0
@@ -317,8 +320,8 @@ cells, every instance of a kept module counted.
      - 43,888,768
      - 44,438,272
      - 6,104 macros
-     - 1,691,419
-     - 229,817.3
+     - 1,690,278
+     - 229,842.5
      - 1,859,489.8
      - 2,930
 
