@@ -60,8 +60,8 @@ tap cells of placement.
      - whole unit
    * - ``kfs_filterbank``
      - 10
-     - 31,573
-     - whole unit
+     - 32,590
+     - whole unit, with the value tap and the overlay port
    * - ``kfs_separate``
      - 10
      - 247,790
@@ -182,6 +182,47 @@ tap cells of placement.
      - 10
      - 19,925
      - one in ``kfs_fft``
+   * - ``kfs_dedisp``
+     - 10
+     - 121,404
+     - whole unit, every module kept, 906 cells of its own
+   * - ``kfs_dedisp_curve``
+     - 13
+     - 26,178
+     - curve RAM in flops
+   * - ``kfs_dedisp_curve``
+     - 14
+     - 8,572
+     - one in ``kfs_dedisp``, curve RAM in one macro, in the count
+   * - ``kfs_dedisp_walk``
+     - 10
+     - 58,766
+     - one in ``kfs_dedisp``, wiring only
+   * - ``kfs_dedisp_walk_frame``
+     - 10
+     - 26,703
+     - one in ``kfs_dedisp_walk``
+   * - ``kfs_dedisp_walk_lane``
+     - 10
+     - 2,223
+     - 16 in ``kfs_dedisp_walk``
+   * - ``kfs_dedisp_port``
+     - 10
+     - 6,543
+     - one in ``kfs_dedisp``
+   * - ``kfs_dedisp_boxcar``
+     - 10
+     - 23,962
+     - one in ``kfs_dedisp``, no size parameter
+   * - ``kfs_dedisp_select``
+     - 10
+     - 14,367
+     - one in ``kfs_dedisp``, no size parameter
+   * - ``kfs_dedisp_queue``
+     - 10
+     - 4,665
+     - one in ``kfs_dedisp``, no size parameter, two queue macros in the
+       count
 
 The choices follow from these counts.
 
@@ -231,6 +272,30 @@ The choices follow from these counts.
   115,000 cells. It only connects its control module, four channel
   datapaths, eight kurtosis evaluators and the block schedule, and each of
   these is a piece. The pieces add up to about 121,000 cells at 10.
+- ``kfs_dedisp`` is laid out by submodule, because the whole unit has about
+  121,000 cells at 10. Its pieces sit at 10, where a search of one group of
+  16 trials over 32 channels can be admitted (with S of 3 or more), except
+  the curve module. Its RAM of N/64 words of 32 bits is a macro at full
+  size, and 14 is the smallest size at which it is over 4,096 bits and goes
+  into a ``fakeram7_256x32``. At 13 the same RAM is 4,096 bits of flops and
+  the module has three times the cells. The candidate queue is 64 entries of
+  128 bits at every size and sits in two ``fakeregfile_64x64``.
+- The walk has 58,766 cells at 10, so it is cut like ``kfs_separate``. The
+  frame ``kfs_dedisp_walk_frame`` holds the group control, the curve and
+  value streams, the delay pipeline up to the coarse and fine sums, the
+  read-modify-write queue and the port requests. The trial lane
+  ``kfs_dedisp_walk_lane`` forms its own delay, keeps its constants from
+  word A, places the channel in its ring and gathers the runs of a word.
+  ``kfs_dedisp_walk`` only connects the frame and 16 lanes, which add up to
+  62,271 cells. The cut keeps every register and cycle of the walk. An eqy
+  check of the walk before the cut against the new hierarchy, with every
+  register matched by name, passed at ``LOG2_POINTS`` 10, 13 and 17, and it
+  failed, as it must, on a copy with one lane fault and on one with the
+  coarse and fine sums of the lanes swapped.
+- The run control of ``kfs_dedisp`` itself (settings, run state, time
+  samples and group sequencing) has 906 cells at 10 and sits in no piece
+  yet. The count is from one synthesis of the whole unit that kept every
+  module (``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=0``).
 
 What the pieces leave out: the top level of ``kfs_dma``, which has no logic
 of its own, and two gates of ``kfs_top``, the OR of the ten busy signals into

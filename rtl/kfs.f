@@ -43,6 +43,8 @@ rtl/filterbank/kfs_filterbank.sv
 rtl/filterbank/kfs_filterbank_pack.sv
 rtl/filterbank/kfs_filterbank_table.sv
 rtl/dedisp/kfs_dedisp_curve.sv
+rtl/dedisp/kfs_dedisp_walk_frame.sv
+rtl/dedisp/kfs_dedisp_walk_lane.sv
 rtl/dedisp/kfs_dedisp_walk.sv
 rtl/dedisp/kfs_dedisp_port.sv
 rtl/dedisp/kfs_dedisp_boxcar.sv

@@ -83,8 +83,11 @@ export PLACE_DENSITY ?= 0.55
 # 10 ps stays under the 19 ps that a flop-to-flop path keeps without repair,
 # so shift registers get no hold buffers from it. kfs_ingress, which also
 # writes a macro, was laid out before this was set and met hold at +2.3 ps.
+# The curve and queue modules of the search write a fakeram7_256x32 and two
+# fakeregfile_64x64 and take the same margin.
 KFS_HOLD_MARGIN_TOPS = kfs_sk_control kfs_pfb_memory kfs_integrator \
-                       kfs_filterbank kfs_separate_half kfs_dma_ring
+                       kfs_filterbank kfs_separate_half kfs_dma_ring \
+                       kfs_dedisp_curve kfs_dedisp_queue
 # Ring 1 of the DMA failed BC hold by 7.1 ps after repair to 10 ps: the
 # clock pin of a fakeregfile_128x64 sits at the end of a long routed branch,
 # and the routed wires took 17 ps from its FIFO write-data paths. The DMA

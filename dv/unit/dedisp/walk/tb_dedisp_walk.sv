@@ -497,7 +497,7 @@ module tb_dedisp_walk;
         if (sample_active_q) begin
           $display(
               "tb_dedisp_walk: run end abandons time sample %0d in group %0d after %0d steps, %0d reads in flight",
-              walk_t_q, walk_issued_q - 1, u_walk.steps_q, reads_in_flight);
+              walk_t_q, walk_issued_q - 1, u_walk.u_frame.steps_q, reads_in_flight);
         end
         sample_active_q <= 0;
         boxcar_queue.delete();
@@ -603,14 +603,22 @@ module tb_dedisp_walk;
   end
 
   // Ring wraps: a lane hands over a word above the one it handed over before
+  logic [15:0] lane_handover;
+  int lane_address[16];
+
+  for (genvar lane = 0; lane < 16; lane++) begin : g_lane_view
+    assign lane_handover[lane] = u_walk.g_lane[lane].u_lane.handover;
+    assign lane_address[lane]  = int'(u_walk.g_lane[lane].u_lane.cur_q.address);
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int lane = 0; lane < 16; lane++) begin
-        if (u_walk.handover[lane]) begin
-          if (int'(u_walk.cur_q[lane].address) > last_walk_address[lane] && last_walk_address[lane] >= 0) begin
+        if (lane_handover[lane]) begin
+          if (lane_address[lane] > last_walk_address[lane] && last_walk_address[lane] >= 0) begin
             wraps <= wraps + 1;
           end
-          last_walk_address[lane] <= int'(u_walk.cur_q[lane].address);
+          last_walk_address[lane] <= lane_address[lane];
         end
         if (walk_start) last_walk_address[lane] <= -1;
       end
@@ -653,11 +661,11 @@ module tb_dedisp_walk;
                            && (value.record_start || u_port.record_open_q)));
 
   a_rmw_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) u_walk.rmw_count_q <= 3'(RMW_ENTRIES));
+  assert property (@(posedge clk) disable iff (!rst_n) u_walk.u_frame.rmw_count_q <= 3'(RMW_ENTRIES));
 
   a_curve_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_walk.curve_push |-> (u_walk.curve_count_q < 3'd4 || u_walk.curve_pop));
+      u_walk.u_frame.curve_push |-> (u_walk.u_frame.curve_count_q < 3'd4 || u_walk.u_frame.curve_pop));
 
   a_kind_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) (reads_in_flight <= 8));
