@@ -36,17 +36,18 @@ export ADDER_MAP_FILE :=
 # neighbours and left about 1,100 shorts over the next macro, whose
 # obstruction covers M1 to M4. A 6 um halo leaves a 12 um channel, and the
 # lower utilization gives the room that the wider halos take.
-# kfs_separate at 13 has 256 of the same macro. At 40% and 2 um the macro
-# placer found no solution, and with 6 um halos it needed the core at 12%.
-# The unit is laid out by submodule, and its two buffer halves
-# (kfs_separate_half, 128 macros each) take the same settings, which no run
-# has tried on a half yet.
+# kfs_separate at 13 had 256 of the same macro. At 40% and 2 um the macro
+# placer found no solution, and with 6 um halos it needed the core at 12%,
+# whose detailed routing passed 24 GB. Its banks now take one
+# fakeram7_128x64 each, and a half of the reorder buffer (kfs_separate_half,
+# 32 macros) is placed with the 6 um halo at 30%, the densest core at which
+# the macro placer found a tiling in trials at 30, 35 and 40%.
 ifeq ($(KFS_TOP),kfs_pfb_memory)
 export MACRO_PLACE_HALO = 6 6
 export CORE_UTILIZATION ?= 30
 else ifeq ($(KFS_TOP),kfs_separate_half)
 export MACRO_PLACE_HALO = 6 6
-export CORE_UTILIZATION ?= 12
+export CORE_UTILIZATION ?= 30
 else
 export MACRO_PLACE_HALO = 2 2
 endif
@@ -56,7 +57,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # In the first kfs_pfb_memory layout with the wider halo one fakeram7_64x21
 # got no M4 to M5 via on VDD and failed the final connectivity check
 # (PSM-0069). The pieces with that macro get the denser M5 straps of
-# pdn_narrow.tcl.
+# pdn_narrow.tcl, and so do the halves of the reorder buffer, whose
+# fakeram7_128x64 have not been laid out with the standard straps.
 KFS_NARROW_MACRO_TOPS = kfs_pfb_memory kfs_integrator kfs_separate_half
 ifneq ($(filter $(KFS_TOP),$(KFS_NARROW_MACRO_TOPS)),)
 export PDN_TCL = $(KFS_ROOT)/syn/pdn_narrow.tcl

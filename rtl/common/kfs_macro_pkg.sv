@@ -83,6 +83,23 @@ package kfs_macro_pkg;
     return best;
   endfunction
 
+  // The shape with the fewest macros wins, and then the least capacity.
+  function automatic int unsigned fewest_sp_shape(int unsigned width, int unsigned depth);
+    int unsigned best = 0;
+    int unsigned best_bits = 0;
+    int unsigned best_tiles = 0;
+    for (int unsigned shape = 0; shape < SP_SHAPES; shape++) begin
+      int unsigned count = tiles(width, depth, sp_width(shape), sp_depth(shape));
+      int unsigned bits = count * sp_width(shape) * sp_depth(shape);
+      if (shape == 0 || count < best_tiles || (count == best_tiles && bits < best_bits)) begin
+        best = shape;
+        best_bits = bits;
+        best_tiles = count;
+      end
+    end
+    return best;
+  endfunction
+
   function automatic int unsigned best_rf_shape(int unsigned width, int unsigned depth);
     int unsigned best = 0;
     int unsigned best_bits = 0;

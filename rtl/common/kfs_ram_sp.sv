@@ -3,6 +3,9 @@ module kfs_ram_sp #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 256,
     parameter int unsigned READ_LATENCY = kfs_pkg::RAM_READ_LATENCY,
+    /* verilator lint_off UNUSEDPARAM */  // the shape choice applies to macros only
+    parameter bit FEWEST_MACROS = 1'b0,  // macro shape by count rather than capacity
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -21,7 +24,9 @@ module kfs_ram_sp #(
   if (UseMacros) begin : g_macros
 
     // MACRO TILING
-    localparam int unsigned Shape = kfs_macro_pkg::best_sp_shape(WIDTH, DEPTH);
+    localparam int unsigned CapacityShape = kfs_macro_pkg::best_sp_shape(WIDTH, DEPTH);
+    localparam int unsigned CountShape = kfs_macro_pkg::fewest_sp_shape(WIDTH, DEPTH);
+    localparam int unsigned Shape = FEWEST_MACROS ? CountShape : CapacityShape;
     localparam int unsigned TileDepth = kfs_macro_pkg::sp_depth(Shape);
     localparam int unsigned TileWidth = kfs_macro_pkg::sp_width(Shape);
     localparam int unsigned TileRows = (DEPTH + TileDepth - 1) / TileDepth;

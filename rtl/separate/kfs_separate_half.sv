@@ -160,13 +160,17 @@ module kfs_separate_half
   end
 
   // BANKS
+  // A bank takes one macro where a shape holds it whole. At full size that is
+  // the same shape as by least capacity, and at 2^13 it keeps the banks at one
+  // macro each rather than four, which the router's memory needs.
   logic [BANKS-1:0][WORD_W-1:0] bank_read_data;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     kfs_ram_sp #(
-        .WIDTH       (WORD_W),
-        .DEPTH       (BANK_DEPTH),
-        .READ_LATENCY(READ_LATENCY)
+        .WIDTH        (WORD_W),
+        .DEPTH        (BANK_DEPTH),
+        .READ_LATENCY (READ_LATENCY),
+        .FEWEST_MACROS(1'b1)
     ) u_bank (
         .clk  (clk),
         .en   (bank_read[b] | bank_write[b]),
