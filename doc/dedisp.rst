@@ -717,11 +717,11 @@ with ``rdata_valid``. An ungranted request is not remembered and may be changed.
 The unit keeps these rules:
 
 * Requests address only the search region, words N/256 to N/16 - 1.
-* A run requests only from the second cycle after its restart mark to its
-  cycle E, so no request falls in the cycle of a restart or run_end mark or
-  in the cycle after it. Before an admitting verdict the run makes
-  value-store writes only, and only when ``search_enable`` is 1 and check 1
-  passes. After a refusal it makes none.
+* A run requests only from cycle E_r + 9, the eighth cycle after its restart
+  mark, to its cycle E, so no request falls in the cycle of a restart or
+  run_end mark or in the cycle after it. Before an admitting verdict the run
+  makes value-store writes only, and only when ``search_enable`` is 1 and
+  check 1 passes. After a refusal it makes none.
 * A read does not overtake a write to the same word. The walk writes each word
   once per time sample, the boxcar of a trial reads its ring only after the
   last write of the trial's walk has been granted, and the walk reads a value
@@ -738,6 +738,16 @@ The rate check counts on the last rule. The checker asserts the rule itself,
 as a count of the cycles of each walk that carry none of a channel step, a
 grant to the search and a filterbank access, and it asserts the walk deadline
 that follows from it.
+
+The old run still writes the accumulator up to E_r + 8, nine cycles after the
+beat that completes its last word, and at C below 16 that word may lie in the
+search region. Starting at E_r + 9 puts every such write before the first
+search write of the new run, and the search reads only words that it has
+written in the run (see Reset), so no old write reaches the search. The unit
+keeps the rule without a gate, because its first request of a run is either a
+value-store write after the old run's last value beat, which comes by
+E_r + 12, or a word A write after the verdict, which follows a pass over at
+least 16 trials.
 
 Delay curve table
 -----------------
@@ -856,9 +866,10 @@ assertions are:
 * each grant addresses a word from N/256 to N/16 - 1, and none comes while
   the loaded C is below 16 or ``fb_enable`` is 0, or in a cycle E,
 * the search makes no request in the cycle of a restart or run_end mark or
-  in the cycle after it, none from a run_end mark to the next restart mark,
-  none but value-store writes before an admitting verdict, and none in a run
-  with ``search_enable`` = 0, a failed check 1 or after a refusal,
+  in the cycle after it, none before E_r + 9, none from a run_end mark to the
+  next restart mark, none but value-store writes before an admitting
+  verdict, and none in a run with ``search_enable`` = 0, a failed check 1 or
+  after a refusal,
 * no value-store write falls between a restart mark and the first
   ``record_start`` beat after it, and the F_0 that the unit holds for the run
   is ``first_spectrum`` of the first ``record_end`` beat after that
@@ -880,6 +891,7 @@ assertions are:
   between a run_end mark and the next restart mark,
 * the search reads the curve RAM on alternate cycles at most, and
   ``kfs_table_answer_checker`` holds the curve window to r + 8,
+* no two pops come in consecutive cycles, which the queue proof assumes,
 * the queue level equals the accepted pushes less the pops since reset and
   stays at or below 64,
 * a shadow queue in the checker matches each popped head, so nothing is lost,

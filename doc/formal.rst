@@ -86,7 +86,7 @@ dedisp ``miter``          abc pdr     unbounded proof, two    none        1 min 
                                       filterbanks
 dedisp ``data``           smtbmc      unbounded proof,        none        2 s          PASS
                           (yices)     12-step induction
-dedisp ``data_cover``     smtbmc      reachability            170 cycles  4 min 6 s    PASS, 8 of 8
+dedisp ``data_cover``     smtbmc      reachability            170 cycles  1 min 23 s   PASS, 8 of 8
                           (yices)                                                      reached
 dedisp ``queue``          smtbmc      unbounded proof,        none        3 s          PASS
                           (bitwuzla)  6-step induction
@@ -1014,17 +1014,22 @@ Search data
 ~~~~~~~~~~~
 
 The ``data`` task proves that the datapath never reads an accumulator word
-whose latest write was a search write. The harness follows one word, a free
-constant. A granted search write marks it, a datapath write clears the mark,
-and ``datapath_reads_own_word`` asserts that no datapath read of the word
-comes while it is marked. The word starts unmarked, because what it holds
-after power-up is never read, as the invariants below show. Besides the frame
-form of the ``port`` task, the search keeps two rules of the Transient search
-note (Overlay port use), which the harness assumes:
+whose latest write was a search write, and that no datapath write lands on a
+word that the search has written in the current run. The harness follows one
+word, a free constant. A granted search write marks it, a datapath write
+clears the mark, and ``datapath_reads_own_word`` asserts that no datapath
+read of the word comes while it is marked. The word starts unmarked, because
+what it holds after power-up is never read, as the invariants below show. A
+second mark is set by the same search write and cleared by the next restart
+mark, and ``run_word_kept`` asserts that no datapath write of the word comes
+while it is set. Besides the frame form of the ``port`` task, the search
+keeps two rules of the Transient search note (Overlay port use), which the
+harness assumes:
 
 * a request addresses a word from N/256 to N/16 - 1,
-* no request comes in the cycle of a restart mark on
-  ``filterbank_dedisp_value`` or in the cycle after it.
+* no request comes from the cycle of a restart mark on
+  ``filterbank_dedisp_value`` to the seventh cycle after it, that is before
+  E_r + 9.
 
 The proof is a 12-step induction with these invariants, all asserted. A
 frame of c touches word w when the unit is enabled and w < N/(16C), and its
@@ -1043,6 +1048,11 @@ Invariant                      Rule
                                beat once its beat count is past it or the frame has ended
 ``marked_word_written_soon``   a marked word in a record that has passed its write beat has a
                                datapath write of it on the way
+``run_word_untouched``         while the second mark is set, the frames of the run do not touch
+                               w, except in the cycle of the restart mark that clears it
+``run_word_no_write``          and no datapath write of w is on the way
+``restart_writes_clear``       when the frames of the run do not touch w, no write of w is on
+                               the way from a beat since the last restart mark
 ``search_region_only``         only a word of the search region is ever marked
 ``beat_count``                 the unit's beat counter follows the input's beats
 ``frame_settings``             the frame context holds the loaded settings
@@ -1054,41 +1064,44 @@ Invariant                      Rule
 ``nothing_loaded``             before the first restart, context and settings are 0
 =============================  ===============================================================
 
-The first three are the Filterbank note's claim that a record reads only
-words it has written earlier in the same record, so the RAM contents after
-reset never reach a record. Together with the ``port`` and ``miter`` tasks
-they give the overlay's whole effect on the filterbank: the datapath makes
-the same accesses in the same cycles as without the search, each drives the
-RAM port as it would alone, and every word it reads was last written by
-itself. So its records and table answers are those of a filterbank without
-the search. No property of this task has a twin, because the search rules
-and the followed word live in the harness. The search rules are asserted in
-simulation by ``a_request_in_region`` and ``a_request_in_run`` in
-``rtl/dedisp/kfs_dedisp_checker.sv``, but ``a_request_in_run`` does not
-exclude the cycle after a restart mark, which the note asks for and this
-proof needs (see Findings below).
+The first three are the Filterbank note's claim that a record reads only words
+it has written earlier in the same record, so the RAM contents after reset
+never reach a record. Together with the ``port`` and ``miter`` tasks they give
+the overlay's whole effect on the filterbank: the datapath makes the same
+accesses in the same cycles as without the search, each drives the RAM port as
+it would alone, and every word it reads was last written by itself. So its
+records and table answers are those of a filterbank without the search. The
+invariants on the second mark give the other direction: the old run's writes,
+which go on to E_r + 8, all land before the first search write of the new run.
+No property of this task has a twin, because the search rules and the followed
+word live in the harness. The search rules are asserted in simulation by
+``a_request_in_region`` and ``a_no_request_before_old_writes_end`` in
+``rtl/dedisp/kfs_dedisp_checker.sv``.
 
 The ``data_cover`` task reaches, under the same assumptions and within 170
-cycles, a granted write in the third cycle after a restart mark, the read
-data of a granted read, a request refused for a datapath write and one
-refused in a cycle E, the datapath writing a word that the search wrote, the
-same while the loaded C is 16 or more (step 133), and a datapath read of a
-word that the search wrote earlier and the datapath wrote since (step
-147).
+cycles, a granted write in E_r + 9, the first cycle that the rule allows, the
+read data of a granted read, a request refused for a datapath write and one
+refused in a cycle E, the datapath writing a word that the search wrote, an
+old run's write of a word of the search region in E_r + 8 while the loaded C
+is 16 or more (step 137), and a datapath read of a word that the search wrote
+earlier and the datapath wrote since (step 153).
 
 Candidate queue
 ~~~~~~~~~~~~~~~
 
-The queue harness drives ``kfs_dedisp_queue`` with a free push, a free
-128-bit entry and a free pop. A pop is the access cycle of an APB read of
-CANDIDATE_DATA3, and a register access completes in its first access cycle
-with a setup cycle before the next, so the harness assumes that pops never
-come in two cycles running. It keeps its own level from the rules of the
-Transient search note (a push is accepted when the level is below 64 or a
-pop comes in the same cycle, a pop needs a level of 1 or more) and follows
-one accepted push, chosen freely, with its entry and its position behind the
-head. Every pop lowers the position by one, and the pop at position 0 takes
-the entry out.
+The queue harness drives ``kfs_dedisp_queue`` with a free push, a free 128-bit
+entry and a free pop. The harness assumes that pops never come in two cycles
+running, which APB guarantees. A pop is the access cycle of an APB read of
+CANDIDATE_DATA3, every APB transfer begins with a setup cycle in which PENABLE
+is low, and a register access completes in its first access cycle, so two pops
+lie at least two cycles apart even on back-to-back reads. ``a_pops_apart`` in
+``kfs_dedisp_checker`` and in ``kfs_ctrl_checker`` checks the assumption in
+simulation, and the ctrl unit test makes back-to-back pops. The harness keeps
+its own level from the rules of the Transient search note (a push is accepted
+when the level is below 64 or a pop comes in the same cycle, a pop needs a
+level of 1 or more) and follows one accepted push, chosen freely, with its
+entry and its position behind the head. Every pop lowers the position by one,
+and the pop at position 0 takes the entry out.
 
 =============================  =================================================  ============================
 Formal property                Rule                                               SVA twin
@@ -1151,6 +1164,10 @@ We ran each of these in a scratch copy, and none passed.
 * The rule on restart marks dropped: the ``data`` induction fails on
   ``datapath_reads_own_word``, and a bounded run (abc bmc3, 280 cycles)
   reaches a real failure at step 260 (Findings).
+* Requests allowed from E_r + 3 again, or from E_r + 7: the ``data``
+  induction fails on ``run_word_kept`` and ``run_word_no_write``. From
+  E_r + 8 it passes, because the port refuses a grant in the cycle of the
+  old run's last write, so the note's E_r + 9 keeps one cycle in hand.
 * The push acceptance without its pop term: the ``queue`` induction fails on
   ``accept_event``, ``drop_event`` and ``drop_only_full``.
 * Pops allowed in consecutive cycles: the ``queue`` induction fails on
@@ -1173,17 +1190,20 @@ rules they rest on are worth stating.
   record's last frame reads word 15 in E + 3, the fourth cycle after its
   frame_end. A grant in E + 2 would reach the same read. ``a_request_in_run``
   in ``kfs_dedisp_checker`` refuses a request in E + 1, because the run_end
-  mark falls there, but not in E + 2.
+  mark falls there, and ``a_no_request_after_mark`` refuses one in E + 2.
 * The run before a restart still writes the accumulator for eight cycles
   after it. A frame that is not the last of its record and ends in
   E_r - 1 has its last write in E_r + 8, and at C below 16 that word may lie
-  in the search region. The note lets the search request from E_r + 3, and
-  ``data_cover`` reaches such an overwrite at step 133 (a commit from C = 1
-  to C = 16 in step 129, a search write of word 61 granted in 132 and the old
-  record's write of word 61 in 133). The search's first write of a run is a
-  value-store write after the first ``record_start`` beat or a word A write
-  after the verdict, both far later, so no search data are lost, but the
-  rule of the note alone does not exclude it.
+  in the search region. With requests from E_r + 3, as the note first
+  allowed, an earlier ``data_cover`` run reached such an overwrite at step
+  133 (a commit from C = 1 to C = 16 in step 129, a search write of word 61
+  granted in 132 and the old record's write of word 61 in 133). The note now
+  lets a run request only from E_r + 9, the harness assumes this,
+  ``run_word_kept`` proves that it suffices, and
+  ``a_no_request_before_old_writes_end`` asserts it in simulation. The unit
+  meets it without a change, because its first write of a run is a
+  value-store write after the old run's last value beat or a word A write
+  after the verdict, both later than E_r + 12.
 * The overlay port needs the frame form of the input. With frames cut short
   by early frame_starts, a datapath read and write of the accumulator meet in
   one cycle and the read is lost, which the first run of ``port`` showed at
@@ -1202,8 +1222,9 @@ on the development machine, beside simulation builds at a load average of
 abc pdr closes it in about one minute. The ``data`` induction needs no more
 than 12 steps because its invariants pin every long-lived state, and the
 pipeline between the input and the RAM port is nine cycles deep. The cover
-tasks take most of the job's time, ``data_cover`` 4 minutes 6 seconds, whose last cover falls at step 147 and
-``queue_cover`` 38 s. Each task needs less than 0.1 GB.
+tasks take most of the job's time, ``data_cover`` 1 minute 23 seconds, whose
+last cover falls at step 153, and ``queue_cover`` 38 s. Each task needs less
+than 0.1 GB.
 
 ``formal/run.sh`` picks up the job with the others. In a copy of the tree
 holding only the ``ctrl``, ``table`` and ``dedisp`` jobs it passed all 14
@@ -1219,8 +1240,8 @@ Limits
 * The data task follows one word at a time. The word is a free constant, so
   the result holds for every word.
 * The search rules are assumptions here. Whether ``kfs_dedisp`` keeps them
-  rests on its checker in the top-level tests, which covers the region and
-  the run_end mark but not the cycle after a restart mark.
+  rests on its checker in the top-level tests, which covers the region, both
+  marks and the cycles up to E_r + 8.
 * The miter compares control and addresses, not data. That the data agree
   rests on the data task and on the RAM wrapper returning the word of each
   read, as its unit test checks.

@@ -76,10 +76,12 @@ APB
 ~~~
 
 The slave is APB4 with 32-bit data. Register accesses complete in the first
-access cycle (no wait state). Table data accesses hold PREADY low until the
-addressed unit answers, for 65 wait states at most (see Table windows). PSTRB
-must be all ones on a write, and a write with any strobe low is refused with
-PSLVERR and changes nothing. PSTRB is not looked at on reads. PPROT is
+access cycle (no wait state). A read returns the register as it stands in the
+access cycle, so a change at the end of the setup cycle is seen, and one at
+the end of the access cycle is not. Table data accesses hold PREADY low until
+the addressed unit answers, for 65 wait states at most (see Table windows).
+PSTRB must be all ones on a write, and a write with any strobe low is refused
+with PSLVERR and changes nothing. PSTRB is not looked at on reads. PPROT is
 ignored.
 
 PSLVERR is raised, and the access changes nothing, for:

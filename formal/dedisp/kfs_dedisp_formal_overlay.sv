@@ -205,16 +205,20 @@ module kfs_dedisp_formal_overlay
 
 `ifdef OVERLAY_FORMAL_DATA
   // SEARCH RULES
-  // The search keeps to its region and makes no request in the cycle of a
-  // restart mark or in the cycle after it (Transient search note, Overlay
-  // port use).
-  logic restart_mark_q;
+  // The search keeps to its region and makes no request from the cycle of a
+  // restart mark to the seventh cycle after it, so none before E_r + 9
+  // (Transient search note, Overlay port use).
+  localparam int unsigned RESTART_QUIET = 8;
+
+  logic [3:0] since_restart_q;  // cycles since the last restart mark, held at 15
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      restart_mark_q <= 1'b0;
-    end else begin
-      restart_mark_q <= value.restart;
+      since_restart_q <= '1;
+    end else if (value.restart) begin
+      since_restart_q <= 4'd1;
+    end else if (since_restart_q != '1) begin
+      since_restart_q <= since_restart_q + 1'b1;
     end
   end
 
@@ -222,7 +226,7 @@ module kfs_dedisp_formal_overlay
     if (request.valid) begin
       assume ((request.address >= OVERLAY_ADDR_W'(REGION_FIRST))
               && (request.address < OVERLAY_ADDR_W'(REGION_END)));
-      assume (!value.restart && !restart_mark_q);
+      assume (!value.restart && (since_restart_q >= 4'(RESTART_QUIET)));
     end
   end
 
@@ -257,6 +261,30 @@ module kfs_dedisp_formal_overlay
     if (settled) begin
       datapath_reads_own_word :
       assert (!(datapath_read && (datapath_read_word == watched_word)) || !search_owns_q);
+    end
+  end
+
+  // SEARCH WRITES OF THE RUN
+  // A second mark is set by a search write of the watched word and cleared
+  // at the next restart mark. No datapath write may reach the word while it is
+  // set, so the writes of an old run never land on a word of the new run.
+  logic run_owns_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_owns_q <= 1'b0;
+    end else if (value.restart) begin
+      run_owns_q <= 1'b0;
+    end else if (response.grant && request.write
+                 && (WORD_ADDR_W'(request.address) == watched_word)) begin
+      run_owns_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (settled) begin
+      run_word_kept :
+      assert (!(run_owns_q && datapath_write && (datapath_write_word == watched_word)));
     end
   end
 
@@ -317,6 +345,15 @@ module kfs_dedisp_formal_overlay
     end
   end
 
+  // Write stages fed by beats since the last restart mark
+  logic [WRITE_DELAY:1] since_restart_stages;
+
+  always_comb begin
+    for (int i = 1; i <= WRITE_DELAY; i++) begin
+      since_restart_stages[i] = (i <= int'(since_restart_q));
+    end
+  end
+
   always_comb begin
     if (settled) begin
       // datapath accesses of the watched word
@@ -350,6 +387,13 @@ module kfs_dedisp_formal_overlay
       // a marked word has its datapath write still to come
       marked_word_written_soon :
       assert (!(search_owns_q && record_writes_q && touches) || (write_pipe_q != '0));
+
+      // a word of the run lies outside the frames of the run, and no write of
+      // it is on the way
+      run_word_untouched : assert (!run_owns_q || value.restart || !touches);
+      run_word_no_write : assert (!run_owns_q || (write_pipe_q == '0));
+      restart_writes_clear :
+      assert (touches || value.restart || ((write_pipe_q & since_restart_stages) == '0));
     end
     if (!first_cycle) begin
       search_region_only : assert ((watched_word >= WORD_ADDR_W'(REGION_FIRST)) || !search_owns_q);
@@ -359,11 +403,9 @@ module kfs_dedisp_formal_overlay
 
 `ifdef OVERLAY_FORMAL_COVER
   // REACHABILITY
-  logic restart_mark_q2;
   logic search_wrote_q;  // the search has written the watched word
 
   always_ff @(posedge clk) begin
-    restart_mark_q2 <= restart_mark_q;
     if (first_cycle) begin
       search_wrote_q <= 1'b0;
     end else if (search_owns_q) begin
@@ -375,7 +417,7 @@ module kfs_dedisp_formal_overlay
     if (settled) begin
       cover_write_granted : cover (response.grant && request.write);
       cover_read_returned : cover (response.rdata_valid);
-      cover_grant_after_restart : cover (response.grant && restart_mark_q2);
+      cover_grant_after_restart : cover (response.grant && (since_restart_q == 4'(RESTART_QUIET)));
       cover_refused_datapath :
       cover (request.valid && datapath_write && twin_open && !twin_run_end && !response.grant);
       cover_refused_run_end : cover (request.valid && twin_open && twin_run_end);
@@ -383,8 +425,10 @@ module kfs_dedisp_formal_overlay
       cover (search_owns_q && datapath_write && (datapath_write_word == watched_word));
       cover_search_word_read_back :
       cover (search_wrote_q && datapath_read && (datapath_read_word == watched_word));
-      cover_search_word_overwritten_open :
-      cover (search_owns_q && datapath_write && (datapath_write_word == watched_word) && twin_open);
+      cover_old_write_after_restart :
+      cover (datapath_write && (datapath_write_word == watched_word) && twin_open
+             && (watched_word >= WORD_ADDR_W'(REGION_FIRST))
+             && (since_restart_q == 4'(RESTART_QUIET - 1)));
     end
   end
 `endif

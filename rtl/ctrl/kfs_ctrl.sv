@@ -262,7 +262,7 @@ module kfs_ctrl
   logic          [    PPS_COUNT_W-1:0]       latch_pps_count;
   logic                                      latch_valid;
   logic                                      pps_period_write;
-  logic          [    PPS_COUNT_W-1:0]       read_pps_count;
+  logic          [    PPS_COUNT_W-1:0]       pps_count_now;  // count of this cycle's pin beat
 
   logic          [  STAT_COUNTERS-1:0][ 4:0] stat_increment;
   logic          [  STAT_COUNTERS-1:0][31:0] stat_count;
@@ -429,28 +429,6 @@ module kfs_ctrl
       2'd3: table_id = TABLE_SEARCH_CURVE;
     endcase
   end
-
-  // PPS COUNT COPY
-  // The PPS count is kept here a second time with its successor in a
-  // register, so that neither the ingress time port nor PRDATA waits on a
-  // 32-bit carry. It counts the same accepted and missing edges as u_pps.
-  logic [PPS_COUNT_W-1:0] pps_count_q;
-  logic [PPS_COUNT_W-1:0] pps_count_next_q;
-  logic [PPS_COUNT_W-1:0] pps_count_now;  // count of this cycle's pin beat
-  logic [PPS_COUNT_W-1:0] pps_time_count;  // u_pps counts, compared by the checker
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pps_count_q      <= '0;
-      pps_count_next_q <= PPS_COUNT_W'(1);
-    end else if (pps_accept || pps_missing) begin
-      pps_count_q      <= pps_count_next_q;
-      pps_count_next_q <= pps_count_next_q + 1'b1;
-    end
-  end
-
-  // A read never meets a PPS_PERIOD write, so PPS_COUNT reads the time port
-  assign pps_count_now = pps_accept ? pps_count_next_q : pps_count_q;
 
   // READ SELECT
   // A register that only an APB write changes is read in the setup phase,
@@ -747,10 +725,6 @@ module kfs_ctrl
   logic unused_inputs;
   assign unused_inputs = ^apb_pprot ^ dedisp_ctrl_head.reserved;
 
-  // The time port and PPS_COUNT take the copy of the count
-  logic unused_pps_counts;
-  assign unused_pps_counts = ^pps_time_count ^ (^read_pps_count);
-
   // SETUP COMMANDS
   // APB4 follows every setup phase with its access phase, and a register
   // access completes in its first access cycle once the reset has released.
@@ -1017,9 +991,8 @@ module kfs_ctrl
       .missing           (pps_missing),
       .doubled           (pps_doubled),
       .locked            (pps_locked),
-      .time_pps_count    (pps_time_count),
+      .time_pps_count    (pps_count_now),
       .time_sample_offset(ctrl_ingress_sample_offset),
-      .read_pps_count    (read_pps_count),
       .latch_spectrum    (latch_spectrum),
       .latch_offset      (latch_offset),
       .latch_pps_count   (latch_pps_count),

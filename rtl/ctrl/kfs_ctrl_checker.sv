@@ -364,6 +364,10 @@ module kfs_ctrl_checker
   a_pop_is_data3_read :
   assert property (@(posedge clk) disable iff (!rst_n) dedisp_pop == candidate_read);
 
+  // A pop is an access cycle, and the next access needs a setup cycle first
+  a_pops_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) dedisp_pop |=> !dedisp_pop);
+
   a_tag_per_access :
   assert property (@(posedge clk) disable iff (!rst_n) table_req.valid && !$past(
       table_req.valid
@@ -374,7 +378,7 @@ module kfs_ctrl_checker
   // SETUP TIMING
   // Registers read at setup must not change before the access completes, the
   // STOP and PPS_PERIOD strobes taken from the setup must meet a completing
-  // access, and the copy of the PPS count must follow the count of u_pps.
+  // access, and the successor register of the PPS count must stay one above it.
   a_command_cycle_is_access :
   assert property (@(posedge clk) disable iff (!rst_n) kfs_ctrl.command_cycle |-> access);
 
@@ -387,12 +391,8 @@ module kfs_ctrl_checker
     access && apb_pready |-> kfs_ctrl.held_data_q == kfs_ctrl.setup_data
                            && kfs_ctrl.read_select_q == kfs_ctrl.setup_select);
 
-  a_pps_time_count_copy :
+  a_pps_count_successor :
   assert property (@(posedge clk) disable iff (!rst_n)
-    kfs_ctrl.ctrl_ingress_pps_count == kfs_ctrl.pps_time_count);
-
-  a_pps_read_count_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !kfs_ctrl.pps_period_write |-> kfs_ctrl.pps_count_now == kfs_ctrl.read_pps_count);
+    kfs_ctrl.u_pps.pps_count_next_q == kfs_ctrl.u_pps.pps_count_q + 1'b1);
 
 endmodule

@@ -26,7 +26,6 @@ module kfs_ctrl_pps
     // Time of the current pin beat
     output logic [    PPS_COUNT_W-1:0] time_pps_count,
     output logic [SAMPLE_OFFSET_W-1:0] time_sample_offset,
-    output logic [    PPS_COUNT_W-1:0] read_pps_count,      // time_pps_count for PRDATA
 
     // Latched at each accepted edge
     output logic [     SPECTRUM_W-1:0] latch_spectrum,
@@ -83,7 +82,8 @@ module kfs_ctrl_pps
   logic        window_end;
 
   assign enabled = (period != '0);
-  assign in_window  = ({1'b0, check_phase_q} >= window_low_q) && ({1'b0, check_phase_q} <= window_high_q);
+  assign in_window = ({1'b0, check_phase_q} >= window_low_q)
+                   && ({1'b0, check_phase_q} <= window_high_q);
   assign early = ({1'b0, check_phase_q} < window_low_q);
   assign window_end = ({1'b0, check_phase_q} == window_high_q);
 
@@ -153,33 +153,32 @@ module kfs_ctrl_pps
   assign locked = locked_q;
 
   // TIME BASE
+  // The successor of the count is kept in a register, so the time port and
+  // PRDATA select between two registers and wait on no carry.
   logic [PPS_COUNT_W-1:0] pps_count_q;
+  logic [PPS_COUNT_W-1:0] pps_count_next_q;
   logic [           31:0] time_phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pps_count_q  <= '0;
-      time_phase_q <= '0;
+      pps_count_q      <= '0;
+      pps_count_next_q <= PPS_COUNT_W'(1);
+      time_phase_q     <= '0;
     end else if (accept) begin
-      pps_count_q  <= pps_count_q + 1'b1;
-      time_phase_q <= 32'd1;
+      pps_count_q      <= pps_count_next_q;
+      pps_count_next_q <= pps_count_next_q + 1'b1;
+      time_phase_q     <= 32'd1;
     end else if (missing) begin
-      pps_count_q  <= pps_count_q + 1'b1;
-      time_phase_q <= {16'd0, tolerance} + 32'd1;
+      pps_count_q      <= pps_count_next_q;
+      pps_count_next_q <= pps_count_next_q + 1'b1;
+      time_phase_q     <= {16'd0, tolerance} + 32'd1;
     end else begin
       time_phase_q <= time_phase_q + 32'd1;
     end
   end
 
-  assign time_pps_count     = accept ? pps_count_q + 1'b1 : pps_count_q;
+  assign time_pps_count     = accept ? pps_count_next_q : pps_count_q;
   assign time_sample_offset = accept ? '0 : {time_phase_q[SAMPLE_OFFSET_W-4:0], 3'b000};
-
-  // A register read never meets a period write, so the read copy leaves the
-  // write out of the accept term and keeps the APB strobe off the PRDATA path.
-  logic accept_read;
-
-  assign accept_read    = enabled & edge_seen & in_window & (locked_q | (have_reference_q & good_once_q));
-  assign read_pps_count = accept_read ? pps_count_q + 1'b1 : pps_count_q;
 
   // RUN POSITION
   logic [FRAME_CYCLE_W-1:0] frame_cycle_q;
@@ -224,7 +223,7 @@ module kfs_ctrl_pps
     end else if (accept) begin
       latch_spectrum  <= {position_high, position_low};
       latch_offset    <= {{(SAMPLE_OFFSET_W - FRAME_CYCLE_W - 3) {1'b0}}, position_cycle, 3'b000};
-      latch_pps_count <= pps_count_q + 1'b1;
+      latch_pps_count <= pps_count_next_q;
       latch_valid     <= start | run_active;
     end
   end

@@ -94,21 +94,41 @@ module kfs_dedisp_checker
 
   // RUN
   // The run is open from the cycle after its restart mark to its run_end
-  // mark, and requests stay inside it.
-  logic run_open_q;
+  // mark, and requests stay inside it. The old run writes the accumulator up
+  // to E_r + 8, so no request comes before E_r + 9, which is the eighth cycle
+  // after the restart mark.
+  localparam int unsigned RESTART_QUIET = 8;
+
+  logic       run_open_q;
+  logic [3:0] since_restart_q;  // cycles since the last restart mark, held at 15
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_open_q <= 1'b0;
-    end else if (restart_mark) begin
-      run_open_q <= 1'b1;
-    end else if (run_end_mark) begin
-      run_open_q <= 1'b0;
+      run_open_q      <= 1'b0;
+      since_restart_q <= '1;
+    end else begin
+      if (restart_mark) begin
+        run_open_q <= 1'b1;
+      end else if (run_end_mark) begin
+        run_open_q <= 1'b0;
+      end
+      if (restart_mark) begin
+        since_restart_q <= 4'd1;
+      end else if (since_restart_q != '1) begin
+        since_restart_q <= since_restart_q + 1'b1;
+      end
     end
   end
 
   a_request_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) request |-> run_open_q && !run_end_mark);
+
+  a_no_request_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_mark || run_end_mark |=> !request);
+
+  a_no_request_before_old_writes_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request |-> !restart_mark && since_restart_q >= 4'(RESTART_QUIET));
 
   a_request_in_region :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,7 +220,6 @@ module kfs_dedisp_checker
   // its record_end beat, with t_in = t up to the saturation and slot t mod 2.
   localparam int unsigned OLD_BEATS = 11;
 
-  logic [           3:0] since_restart_q;
   logic                  run_record_start;
   logic                  values_wait_q;  // restart mark seen, no record_start yet
   logic                  values_open_q;
@@ -225,14 +244,8 @@ module kfs_dedisp_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sample_active_q <= 1'b0;
-      since_restart_q <= '1;
     end else begin
       sample_active_q <= sample_active;
-      if (restart_mark) begin
-        since_restart_q <= 4'd1;
-      end else if (since_restart_q != '1) begin
-        since_restart_q <= since_restart_q + 1'b1;
-      end
     end
   end
 
@@ -503,6 +516,11 @@ module kfs_dedisp_checker
   a_drop_with_full_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       dedisp_ctrl_dropped_event |-> level_q == LEVEL_W'(QUEUE_DEPTH) && !ctrl_dedisp_pop);
+
+  // The queue proof assumes this, and APB gives it: a pop is the access cycle
+  // of a read, and the next access has a setup cycle before it.
+  a_pops_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_dedisp_pop |=> !ctrl_dedisp_pop);
 
   a_empty_pop_keeps_queue :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -165,7 +165,7 @@ module tb_kfs_ctrl;
   logic                                           saturation_event = 1'b0;
   logic               [                4:0]       flagged_event = '0;
   logic               [ CONFIG_COUNT_W-1:0]       filterbank_config_count;
-  logic               [          RINGS-1:0][31:0] dma_head;
+  logic               [          RINGS-1:0][31:0] dma_head = {32'h0000_4560, 32'h0000_1230};
   logic               [          RINGS-1:0]       dma_irq = '0;
   logic               [          RINGS-1:0]       published_event = '0;
   logic               [          RINGS-1:0]       dropped_event = '0;
@@ -184,9 +184,6 @@ module tb_kfs_ctrl;
   logic                                           refused_event = 1'b0;
   logic                                           searching = 1'b0;
   kfs_search_reason_e                             search_reason = SEARCH_ADMITTED;
-
-  assign dma_head[0] = 32'h0000_1230;
-  assign dma_head[1] = 32'h0000_4560;
 
   kfs_ctrl #(
       .LOG2_POINTS(LOG2_POINTS)
@@ -525,9 +522,10 @@ module tb_kfs_ctrl;
   int access_begin_cycle;
   int data3_access_cycles[$];  // access cycles of completed CANDIDATE_DATA3 reads
 
-  task automatic apb_transfer(input bit write, input logic [15:0] address, input logic [31:0] data,
-                              input logic [3:0] strobe, output logic [31:0] read_data,
-                              output logic error);
+  // Leaves PSEL high after the access cycle, so a transfer can follow back to back
+  task automatic apb_phases(input bit write, input logic [15:0] address, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output logic error);
     @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -551,9 +549,31 @@ module tb_kfs_ctrl;
       if (data[2]) run_busy_set(cycle, 1'b0);
       else if (data[1:0] != 2'b00) run_busy_set(cycle, 1'b1);
     end
+  endtask
+
+  task automatic apb_transfer(input bit write, input logic [15:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] read_data,
+                              output logic error);
+    apb_phases(write, address, data, strobe, read_data, error);
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
+  endtask
+
+  // A transfer, then a read whose setup phase is the cycle after the first
+  // transfer's access cycle. Returns the read's data and access cycle.
+  task automatic apb_then_read(input bit write, input logic [15:0] address, input logic [31:0] data,
+                               input logic [15:0] read_address, output logic [31:0] first_data,
+                               output logic [31:0] read_data, output int read_cycle);
+    logic error;
+    int   first_cycle;
+    apb_phases(write, address, data, 4'hF, first_data, error);
+    check(!error, $sformatf("back-to-back transfer at 0x%04h refused", address));
+    first_cycle = last_access_cycle;
+    apb_transfer(1'b0, read_address, 32'd0, 4'h0, read_data, error);
+    check(!error, $sformatf("back-to-back read of 0x%04h refused", read_address));
+    read_cycle = last_access_cycle;
+    check_equal(64'(read_cycle), 64'(first_cycle + 2), "access cycle of a back-to-back read");
   endtask
 
   task automatic write_register(input logic [15:0] address, input logic [31:0] data,
@@ -2526,6 +2546,259 @@ module tb_kfs_ctrl;
     expect_register(STAT_CANDIDATES_DROPPED, 32'd0, "STAT_CANDIDATES_DROPPED after reset");
   endtask
 
+  // READS RIGHT AFTER A CHANGE
+  // A read returns the value of its access cycle. A register held at setup is
+  // read back to back after its write, so the read's setup phase is the first
+  // cycle with the new value. A register selected at setup changes here at
+  // the end of the read's setup cycle, by an event in that cycle or an input
+  // from the access cycle on, so a read that returned the setup cycle's value
+  // fails.
+  task automatic drive_inputs_at(input int target, input bit busy, input bit halted,
+                                 input bit search_on, input kfs_search_reason_e reason,
+                                 input logic [31:0] head);
+    wait_until_cycle(target - 1);
+    @(posedge clk);
+    busy_hold     <= busy;
+    axi_halted    <= halted;
+    searching     <= search_on;
+    search_reason <= reason;
+    dma_head[1]   <= head;
+  endtask
+
+  task automatic test_read_after_change();
+    rw_register_t             list        [$];
+    kfs_search_entry_t        entries     [$];
+    logic              [31:0] value;
+    logic              [31:0] first;
+    logic              [31:0] data;
+    logic              [31:0] expected;
+    int                       read_cycle;
+    int                       target;
+    int                       start_cycle;
+    int                       pops_before;
+    int                       base;
+    int                       pin;
+    int                       edge_cycle;
+    $display("test: reads in the cycle after a change");
+
+    // Held at setup: written, then read back to back
+    list = '{
+        '{SK_T_LO, 32'hFFFF},
+        '{COMMIT_LO, 32'hFFFF_FFFF},
+        '{IRQ_ENABLE, 32'h0000_0FFF},
+        '{RING0 + 16'h10, 32'hFFFF_FFFF},
+        '{PPS_TOLERANCE, 32'hFFFF},
+        '{SEARCH_THRESHOLD, 32'hFFFF},
+        '{SEARCH_CURVE_COUNT, 32'h1FFF},
+        '{FB_GAIN_INDEX, 32'h000F_FFFF}
+    };
+    foreach (list[i]) begin
+      value = $urandom();
+      apb_then_read(1'b1, list[i].address, value, list[i].address, first, data, read_cycle);
+      check_equal(64'(data), 64'(value & list[i].mask), $sformatf(
+                  "0x%04h read right after its write", list[i].address));
+      write_register(list[i].address, reset_value(list[i].address));
+    end
+    write_register(FB_GAIN_INDEX, 32'd5);
+    apb_then_read(1'b0, FB_GAIN_DATA, 32'd0, FB_GAIN_INDEX, first, data, read_cycle);
+    check_equal(64'(data), 64'd6, "FB_GAIN_INDEX read right after a data access");
+    write_register(FB_GAIN_INDEX, 32'd0);
+
+    // STATUS, SEARCH_STATUS and RINGr_HEAD follow inputs that change at the
+    // start of the access cycle, both ways
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, STATUS, data);
+      drive_inputs_at(target, 1'b1, 1'b1, 1'b0, SEARCH_REFUSED_RATE, 32'h0000_7770);
+    join
+    expected = (32'h1 << S_CHAIN_BUSY) | (32'h1 << S_AXI_HALTED);
+    check_equal(64'(data & expected), 64'(expected),
+                "STATUS in the first cycle of CHAIN_BUSY and AXI_HALTED");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, SEARCH_STATUS, data);
+      drive_inputs_at(target, 1'b0, 1'b0, 1'b1, SEARCH_ADMITTED, 32'h0000_4560);
+    join
+    check_equal(64'(data), 64'h1, "SEARCH_STATUS in the first cycle of a new state");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, RING1 + 16'h14, data);
+      drive_inputs_at(target, 1'b1, 1'b0, 1'b0, SEARCH_REFUSED_RATE, 32'h0000_7770);
+    join
+    check_equal(64'(data), 64'h7770, "RING1_HEAD in the first cycle of a new head");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, SEARCH_STATUS, data);
+      drive_inputs_at(target, 1'b0, 1'b0, 1'b0, SEARCH_ADMITTED, 32'h0000_7770);
+    join
+    check_equal(64'(data), 64'h0, "SEARCH_STATUS in the first cycle after it clears");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, RING1 + 16'h14, data);
+      drive_inputs_at(target, 1'b0, 1'b0, 1'b0, SEARCH_ADMITTED, 32'h0000_4560);
+    join
+    check_equal(64'(data), 64'h4560, "RING1_HEAD in the first cycle of the old head");
+    read_register(STATUS, data);
+    check(!data[S_CHAIN_BUSY] && !data[S_AXI_HALTED], "STATUS after the inputs fall");
+
+    // IRQ_STATUS, FFT_OVERFLOW and a counter count an event of the setup cycle
+    write_register(IRQ_STATUS, 32'hFFF);
+    write_register(FFT_OVERFLOW, 32'h1_FFFF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, IRQ_STATUS, data);
+      begin
+        wait_until_cycle(target - 2);
+        @(posedge clk) dma_irq[1] <= 1'b1;
+        @(posedge clk) dma_irq[1] <= 1'b0;
+      end
+    join
+    expected = 32'h1 << I_RING1;
+    check_equal(64'(data), 64'(expected), "IRQ_STATUS with the event in the setup cycle");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, FFT_OVERFLOW, data);
+      begin
+        wait_until_cycle(target - 2);
+        @(posedge clk) fft_overflow <= 17'h0_0040;
+        @(posedge clk) fft_overflow <= '0;
+      end
+    join
+    check_equal(64'(data), 64'h40, "FFT_OVERFLOW with the pulse in the setup cycle");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, STAT + 16'h1C, data);
+      begin
+        wait_until_cycle(target - 2);
+        @(posedge clk) overrange_event <= 5'd9;
+        @(posedge clk) overrange_event <= 5'd4;
+        @(posedge clk) overrange_event <= 5'd0;
+      end
+    join
+    check_equal(64'(data), 64'd9, "STAT_OVERRANGE with events in the setup and access cycles");
+    expect_register(STAT + 16'h1C, 32'd13, "STAT_OVERRANGE after both events");
+    write_register(IRQ_STATUS, 32'hFFF);
+    write_register(FFT_OVERFLOW, 32'h1_FFFF);
+
+    // Queue: a push in the setup cycle is seen, and reads right after pops
+    expect_register(CANDIDATE_LEVEL, 32'd0, "level before the queue reads");
+    for (int i = 0; i < 4; i++) entries.push_back(random_entry());
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, CANDIDATE_DATA1, data);
+      push_at_cycle(target - 1, entries[0]);
+    join
+    check_equal(64'(data), 64'(entry_word(entries[0], 1)),
+                "CANDIDATE_DATA1 with a push into the empty queue in the setup cycle");
+    target = cycle + 8;
+    fork
+      read_at_cycle(target, CANDIDATE_LEVEL, data);
+      push_at_cycle(target - 1, entries[1]);
+    join
+    check_equal(64'(data), 64'd2, "CANDIDATE_LEVEL with a push in the setup cycle");
+    push_at_cycle(cycle + 2, entries[2]);
+    push_at_cycle(cycle + 2, entries[3]);
+    pops_before = pop_cycles.size();
+    apb_then_read(1'b0, CANDIDATE_DATA3, 32'd0, CANDIDATE_LEVEL, first, data, read_cycle);
+    check_equal(64'(first), 64'(entry_word(entries[0], 3)), "first pop");
+    check_equal(64'(data), 64'd3, "CANDIDATE_LEVEL read right after a pop");
+    apb_then_read(1'b0, CANDIDATE_DATA3, 32'd0, CANDIDATE_DATA3, first, data, read_cycle);
+    check_equal(64'(first), 64'(entry_word(entries[1], 3)), "pop before a back-to-back pop");
+    check_equal(64'(data), 64'(entry_word(entries[2], 3)), "back-to-back pop");
+    check(pop_cycles.size() == pops_before + 3 && pop_cycles[$] == pop_cycles[$-1] + 2, $sformatf(
+          "pops %p on back-to-back reads", pop_cycles));
+    apb_then_read(1'b0, CANDIDATE_DATA3, 32'd0, CANDIDATE_DATA0, first, data, read_cycle);
+    check_equal(64'(first), 64'(entry_word(entries[3], 3)), "last pop");
+    check_equal(64'(data), 64'd0, "CANDIDATE_DATA0 read right after the last pop");
+
+    // CONFIG_COUNT: the stub ingress takes the start's count at the end of the
+    // start pulse cycle, which is the setup cycle of a back-to-back read
+    expected = {fb_count, stub_count + 16'd1};
+    apb_then_read(1'b1, CONTROL, CMD_START, CONFIG_COUNT, first, data, read_cycle);
+    start_cycle = read_cycle - 1;
+    check(start_cycles[$] == start_cycle, "start pulse after the START access");
+    check_equal(64'(data), 64'(expected), "CONFIG_COUNT read right after a start");
+
+    // PPS count, lock and latch, each read in the cycle after its change
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    write_register(PPS_TOLERANCE, TOLERANCE);
+    write_register(PPS_PERIOD, PERIOD);
+    read_register(PPS_COUNT, data);
+    base = int'(data);
+    pin  = cycle + 20;
+    pps_pin_at(pin);
+    pps_pin_at(pin + PERIOD);
+    pin = pin + 2 * PERIOD;
+    fork
+      pps_pin_at(pin);
+      read_at_cycle(pin + 2, STATUS, data);
+    join
+    check(data[S_PPS_LOCKED], "PPS_LOCKED in the cycle after the locking edge");
+
+    // An edge accepted in the access cycle counts
+    pin = pin + PERIOD;
+    edge_cycle = pin + 1;
+    fork
+      pps_pin_at(pin);
+      begin
+        wait_until_cycle(edge_cycle - 4);
+        apb_then_read(1'b0, PPS_COUNT, 32'd0, PPS_COUNT, first, data, read_cycle);
+        check_equal(64'(read_cycle), 64'(edge_cycle), "PPS_COUNT read in the edge cycle");
+      end
+    join
+    check_equal(64'(first), 64'(base + 1), "PPS_COUNT two cycles before an accepted edge");
+    check_equal(64'(data), 64'(base + 2), "PPS_COUNT in the cycle of an accepted edge");
+
+    // The latch of an edge is read in the cycle after it
+    for (int field = 0; field < 3; field++) begin
+      logic [15:0] address;
+      int          position;
+      pin = pin + PERIOD;
+      edge_cycle = pin + 1;
+      position = edge_cycle - start_cycle;
+      unique case (field)
+        0: begin
+          address  = PPS_LATCH_SPECTRUM_LO;
+          expected = 32'(position / FRAME_CYCLES);
+        end
+        1: begin
+          address  = PPS_LATCH_OFFSET;
+          expected = 32'(8 * (position % FRAME_CYCLES));
+        end
+        default: begin
+          address  = PPS_LATCH_COUNT;
+          expected = 32'(base + 5);
+        end
+      endcase
+      fork
+        pps_pin_at(pin);
+        read_at_cycle(edge_cycle + 1, address, data);
+      join
+      check_equal(64'(data), 64'(expected), $sformatf(
+                  "0x%04h in the cycle after an accepted edge", address));
+    end
+
+    // The count after a missing decision, and the missing counter
+    edge_cycle = edge_cycle + PERIOD + TOLERANCE;
+    wait_until_cycle(edge_cycle - 3);
+    apb_then_read(1'b0, PPS_COUNT, 32'd0, PPS_COUNT, first, data, read_cycle);
+    check_equal(64'(read_cycle), 64'(edge_cycle + 1), "PPS_COUNT read after a missing decision");
+    check_equal(64'(first), 64'(base + 5), "PPS_COUNT before a missing decision");
+    check_equal(64'(data), 64'(base + 6), "PPS_COUNT in the cycle after a missing decision");
+    edge_cycle = edge_cycle + PERIOD;
+    read_at_cycle(edge_cycle + 1, STAT + 16'h24, data);
+    check_equal(64'(data), 64'd2, "STAT_PPS_MISSING in the cycle after a missing decision");
+
+    apb_then_read(1'b1, CONTROL, CMD_STOP, STATUS, first, data, read_cycle);
+    check(data[2:0] == 3'b000, $sformatf("STATUS read right after a STOP 0x%08h", data));
+    wait_idle();
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(PPS_TOLERANCE, 32'd0);
+    write_register(IRQ_STATUS, 32'hFFF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
   // POWER-ON RESET EDGE
   // An asynchronous reset acts in simulation only on its edge. From random
   // initial state the internal reset may already read low at time 0, so it is
@@ -2575,6 +2848,7 @@ module tb_kfs_ctrl;
     test_search_irq();
     test_search_curve_access();
     test_search_commit();
+    test_read_after_change();
     test_search_reset();
 
     check(pop_cycles == data3_access_cycles, $sformatf(
