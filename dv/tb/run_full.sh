@@ -20,9 +20,9 @@ for name in full_size search_reference; do
   fi
 done
 
-# The reference search case also checks the model's own result on the files
-# that run_case.sh generated, because the chain model needs about 17 GB at
-# this length and is not run twice.
+# The model side of the reference search case is checked on the files that
+# run_case.sh generated, which saves a second run of the chain model (about
+# 8 minutes at this length).
 case_dir=$build_dir/search_reference
 if PYTHONPATH=dv/model python3 dv/tests/cases/search_reference.py "$case_dir"; then
   echo "PASS: search_reference on the model"

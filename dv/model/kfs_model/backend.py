@@ -83,7 +83,10 @@ class SkIntegrator:
     # PER SPECTRUM
     def process(self, spectrum):
         """Returns the filterbank mask of this spectrum (channels,) bool."""
-        self.log[spectrum.number] = spectrum
+        # The headers need only the tag and status, and a log that kept the powers
+        # would hold every spectrum of a long integration.
+        self.log[spectrum.number] = Spectrum(spectrum.number, spectrum.tag, spectrum.status,
+                                             None, spectrum.cfg, spectrum.run)
         self.last_number = spectrum.number
         seg = self.segment
         a, length, m = seg['A'], seg['L'], seg['M']

@@ -32,8 +32,10 @@ def run_front(sizes, pins, run, coefficients, time_base, stats):
     first_beat = run['start']
     beats = count * frame
     have = max(0, min(beats, len(valid_pins) - first_beat))
-    x = np.zeros((beats, LANES), dtype=np.int64)
-    y = np.zeros((beats, LANES), dtype=np.int64)
+    # Samples stay 8-bit and are filtered one batch of frames at a time, because
+    # a full-size run of some thousand spectra needs several GB in int64.
+    x = np.zeros((beats, LANES), dtype=np.int8)
+    y = np.zeros((beats, LANES), dtype=np.int8)
     valid = np.zeros(beats, dtype=np.uint8)
     x[:have] = x_pins[first_beat:first_beat + have]
     y[:have] = y_pins[first_beat:first_beat + have]
@@ -58,8 +60,8 @@ def run_front(sizes, pins, run, coefficients, time_base, stats):
                   for name in ('source_tone_step', 'source_tone_amplitude',
                                'source_noise_amplitude')]
         sx, sy = ingress.source_samples(beats, params)
-        x = np.where(source_on[:, None], sx, x)
-        y = np.where(source_on[:, None], sy, y)
+        x = np.where(source_on[:, None], sx, x).astype(np.int8)
+        y = np.where(source_on[:, None], sy, y).astype(np.int8)
         valid = np.where(source_on, 3, valid)
 
     zero = valid != 3
@@ -67,29 +69,34 @@ def run_front(sizes, pins, run, coefficients, time_base, stats):
     y[zero] = 0
     stats['zero_filled_beats'] += int(zero.sum())
     level = run['overrange_level']
-    over = (np.abs(x) >= level).sum(axis=1) + (np.abs(y) >= level).sum(axis=1)
-    stats['overrange_samples'] += int(over[~zero].sum())
+    batch_limit = max(1, (1 << 21) // sizes.points)
+    step = batch_limit * frame
+    for lo in range(0, beats, step):
+        over = (np.abs(x[lo:lo + step].astype(np.int64)) >= level).sum(axis=1) \
+            + (np.abs(y[lo:lo + step].astype(np.int64)) >= level).sum(axis=1)
+        stats['overrange_samples'] += int(over[~zero[lo:lo + step]].sum())
     for start_access, length in run.get('histograms', []):
+        begin = max(start_access - 6 - first_beat, 0)
+        window = slice(begin, begin + length)
         run.setdefault('histogram_counts', []).append(
-            histogram(x, y, zero, start_access - 6 - first_beat, length))
+            histogram(x[window].astype(np.int64), y[window].astype(np.int64), zero[window], 0,
+                      length))
     zero_frames = zero.reshape(count, frame).any(axis=1)
     diode_on, transition = ingress.diode_states(count, loads)
     stats['spectra'] += count
 
+    # PFB AND FFT BY BATCH
     frames_x = x.reshape(count, sizes.points)
     frames_y = y.reshape(count, sizes.points)
-    out_x = pfb.filter_frames(frames_x, coefficients)
-    out_y = pfb.filter_frames(frames_y, coefficients)
-
-    batch_limit = max(1, (1 << 21) // sizes.points)
     s = 3
     while s < count:
         schedule = cfg_of[s]['fft_shift']
         last = s + 1
         while last < count and last - s < batch_limit and cfg_of[last]['fft_shift'] == schedule:
             last += 1
-        z_re, z_im, flags = fft.transform_batch(out_x[s - 3:last - 3], out_y[s - 3:last - 3],
-                                                sizes.log2_points, schedule)
+        out_x = pfb.filter_frames(frames_x[s - 3:last], coefficients)
+        out_y = pfb.filter_frames(frames_y[s - 3:last], coefficients)
+        z_re, z_im, flags = fft.transform_batch(out_x, out_y, sizes.log2_points, schedule)
         for index in range(last - s):
             yield _finish(s + index, z_re[index], z_im[index], flags[index], cfg_of,
                           count_of, diode_on, transition, zero_frames, first_beat, frame,
