@@ -43,7 +43,7 @@ PNR_PIECES ?= kfs_rst_sync:10 kfs_ctrl:10 kfs_ingress:10 kfs_integrator:10 kfs_f
   kfs_stokes_channel:10 kfs_stokes_frame:10 kfs_pfb_memory:10 kfs_pfb_lane:10 \
   kfs_sk_control:10 kfs_sk_channel:10 kfs_sk_eval:10 kfs_sk_schedule:10 \
   kfs_dedisp_curve:14 kfs_dedisp_walk_frame:10 kfs_dedisp_walk_lane:10 kfs_dedisp_port:10 \
-  kfs_dedisp_boxcar:10 kfs_dedisp_select:10 kfs_dedisp_queue:10
+  kfs_dedisp_boxcar:10 kfs_dedisp_select:10 kfs_dedisp_queue:10 kfs_dedisp_run:10
 # The FFT pieces carry the LATENCY that kfs_fft gives each instance at 10,
 # because it sets a constant in their frame position logic.
 PNR_FFT_STAGES = kfs_fft_sdf_stage:10:STAGE=0,LATENCY=0 kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65 \
@@ -78,7 +78,8 @@ NETLIST_SK_PIECES = kfs_sk_control+kfs_sk_channel+kfs_sk_eval+kfs_sk_schedule
 # The search pieces and the filterbank share one build at 13, the smallest size
 # with a search case.
 NETLIST_DEDISP_PIECES = kfs_dedisp_curve:13+kfs_dedisp_walk_frame:13+kfs_dedisp_walk_lane:13+$\
-  kfs_dedisp_port:13+kfs_dedisp_boxcar:13+kfs_dedisp_select:13+kfs_dedisp_queue:13+kfs_filterbank:13
+  kfs_dedisp_port:13+kfs_dedisp_boxcar:13+kfs_dedisp_select:13+kfs_dedisp_queue:13+$\
+  kfs_dedisp_run:13+kfs_filterbank:13
 NETLIST_UNITS ?= kfs_ctrl kfs_dma kfs_ingress kfs_pfb kfs_stokes+kfs_integrator kfs_sk \
                  kfs_filterbank $(NETLIST_FFT_STAGES) $(NETLIST_FFT_PARTS) $(NETLIST_SEPARATE_PIECES) \
                  $(NETLIST_DMA_PIECES) $(NETLIST_PFB_PIECES)+$(NETLIST_STOKES_PIECES)+$(NETLIST_SK_PIECES) \

@@ -34,25 +34,33 @@ Trials are numbered d = 0 to N_DM - 1 and output channels o = 0 to V - 1.
 Structure
 ---------
 
-``kfs_dedisp`` holds the run control (restart, run end, time sample count,
-first spectrum of each record) and connects these submodules. Each is kept
-under about 600 lines.
+``kfs_dedisp`` and ``kfs_dedisp_walk`` only connect their submodules. Every
+register and gate of the unit sits in one of the other modules below, each
+kept under about 600 lines.
 
-=====================  ===============================================================
-Module                 Contents
-=====================  ===============================================================
-``kfs_dedisp_curve``   curve RAM and its table port, the curve scan and the admission
-                       checks at a restart, initial state words
-``kfs_dedisp_walk``    16 lanes: delays, run sums, coalescing into word
-                       read-modify-writes, value and state reads for the walk
-``kfs_dedisp_port``    request queues and arbitration onto the overlay port, staging
-                       and writing of the value store, return of read data
-``kfs_dedisp_boxcar``  per trial: history and state reads, running sums, baseline,
-                       spread, scores, warm-up and state writes
-``kfs_dedisp_select``  best trial of a time sample, merge with the held candidate,
-                       pushes
-``kfs_dedisp_queue``   64 x 128 candidate array, head prefetch, level, pop and drop
-=====================  ===============================================================
+=========================  ===============================================================
+Module                     Contents
+=========================  ===============================================================
+``kfs_dedisp_run``         settings loaded at the restart mark, run state and
+                           SEARCH_STATUS, the old run's beats after a restart, time
+                           sample count and value-store slot, group sequencing of the
+                           walk and the boxcar step
+``kfs_dedisp_curve``       curve RAM and its table port, the curve scan and the admission
+                           checks at a restart, initial state words
+``kfs_dedisp_walk``        connects the walk frame and 16 walk lanes
+``kfs_dedisp_walk_frame``  group control, curve and value streams, the delay pipeline up
+                           to the coarse and fine sums, the read-modify-write queue, state
+                           reads and port requests of the walk
+``kfs_dedisp_walk_lane``   one trial lane: its delay, its constants from word A, the bin
+                           of each channel and the run sums gathered per word
+``kfs_dedisp_port``        request queues and arbitration onto the overlay port, staging
+                           and writing of the value store, return of read data
+``kfs_dedisp_boxcar``      per trial: history and state reads, running sums, baseline,
+                           spread, scores, warm-up and state writes
+``kfs_dedisp_select``      best trial of a time sample, merge with the held candidate,
+                           first spectrum of each record, pushes
+``kfs_dedisp_queue``       64 x 128 candidate array, head prefetch, level, pop and drop
+=========================  ===============================================================
 
 Ports
 -----
@@ -131,12 +139,23 @@ filterbank input. Then
   record's first spectrum number,
 * records of a run are consecutive, so F_t = F_0 + t.S.
 
-Record 0 is the record of the first value beat with ``record_start`` after
-the run's restart mark, and F_0 is taken from the first ``record_end`` beat
-after that. Value beats before it are ignored. After a commit that ends the
-old run in cycle E, the old run's last record closes in E - 1 and still sends
-beats up to cycle E + 12, after the new run's restart mark in E + 1. Each
-later record gives the unit its F_t on its own ``record_end`` beat.
+The unit ignores every value beat from the restart mark in cycle E_r + 1 to
+cycle E_r + 12, because the old run may still send beats there. After a
+commit that ends the old run in cycle E = E_r, its last record closes in
+E - 1 and sends beats up to cycle E + 12. After a STOP or a broken frame the
+restart comes after E, and the old run's last beat comes before E_r + 12.
+Record 0 is the record of the first value beat with ``record_start`` from
+cycle E_r + 13 on, and F_0 is taken from the first ``record_end`` beat after
+that. Value beats before it are ignored. Each later record gives the unit its
+F_t on its own ``record_end`` beat.
+
+No beat of the new run falls in the ignored cycles. Values leave the
+filterbank in words of eight output channels, and the first word of record 0
+is complete 2C cycles into the record's last spectrum, so its
+``record_start`` beat comes in cycle E_r + (S - 1).N/8 + 2C + 11. That is
+E_r + 43 or later for C >= 16 at every LOG2_POINTS. The old run's beats do
+need the window. At LOG2_POINTS 10 with C = 64 (V = 8) one word holds a whole
+record, so the ``record_start`` beat of the last old record comes in E + 11.
 
 The walk of record t begins in cycle c_t + 14. It ends when the boxcar step of
 its last group has written its state words and the time sample's candidate P

@@ -185,7 +185,8 @@ tap cells of placement.
    * - ``kfs_dedisp``
      - 10
      - 121,404
-     - whole unit, every module kept, 906 cells of its own
+     - whole unit, every module kept, 906 cells of its own before the run
+       control became ``kfs_dedisp_run``
    * - ``kfs_dedisp_curve``
      - 13
      - 26,178
@@ -223,6 +224,10 @@ tap cells of placement.
      - 4,665
      - one in ``kfs_dedisp``, no size parameter, two queue macros in the
        count
+   * - ``kfs_dedisp_run``
+     - 10
+     - 899
+     - one in ``kfs_dedisp``, no size parameter
 
 The choices follow from these counts.
 
@@ -292,10 +297,18 @@ The choices follow from these counts.
   register matched by name, passed at ``LOG2_POINTS`` 10, 13 and 17, and it
   failed, as it must, on a copy with one lane fault and on one with the
   coarse and fine sums of the lanes swapped.
-- The run control of ``kfs_dedisp`` itself (settings, run state, time
-  samples and group sequencing) has 906 cells at 10 and sits in no piece
-  yet. The count is from one synthesis of the whole unit that kept every
-  module (``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE=0``).
+- The run control of ``kfs_dedisp`` (settings, run state, time samples and
+  group sequencing) is the piece ``kfs_dedisp_run``, with 899 cells at 10
+  against the 906 that the unit had of its own. ``kfs_dedisp`` now only
+  connects ``kfs_dedisp_run`` and the six other submodules, and a Yosys
+  synthesis of it with the seven as black boxes leaves no other cell. Every
+  gate of the unit is therefore in a piece. The move keeps every register
+  and cycle. An eqy
+  check of the unit before the move against the new hierarchy, with the six
+  other submodules as black boxes and the registers of ``kfs_dedisp_run``
+  matched by name, passed at ``LOG2_POINTS`` 10, 13 and 17. It failed, as it
+  must, on a copy with the merge strobe of the selection formed with OR
+  instead of AND, and on one with the old-run window one cycle short.
 
 What the pieces leave out: the top level of ``kfs_dma``, which has no logic
 of its own, and two gates of ``kfs_top``, the OR of the ten busy signals into
@@ -303,7 +316,8 @@ of its own, and two gates of ``kfs_top``, the OR of the ten busy signals into
 reset synchronizer of ``kfs_top`` is a piece of its own. At the utilization of
 40% its core is narrower than its two flops and detailed placement fails, so
 ``syn/config.mk`` gives this one piece 10%. The FFT pieces hold all of the FFT's logic, and ``kfs_stokes``,
-``kfs_pfb``, ``kfs_sk`` and ``kfs_separate`` have none outside their pieces.
+``kfs_pfb``, ``kfs_sk``, ``kfs_separate`` and ``kfs_dedisp`` have none outside
+their pieces.
 ``PNR_PIECES`` in the Makefile lists every piece.
 
 Running

@@ -101,11 +101,14 @@ keeps the behaviour and the latency at the unit's ports.
   is registered at setup. PRDATA is the OR of the two. The checker asserts
   that the held word and the select equal the setup decode of the access
   cycle.
-- ``kfs_ctrl`` PPS count. ABC mapped the increment of ``u_pps.pps_count_q``
-  as a ripple of OR3 gates in front of PRDATA and ``ctrl_ingress_pps_count``.
-  ``kfs_ctrl`` keeps a copy of the count with its successor in a register, so
-  both outputs select between two registers. The checker asserts that the
-  copy follows ``u_pps``.
+- ``kfs_ctrl`` PPS count. ABC mapped the increment of the PPS count as a
+  ripple of OR3 gates in front of PRDATA and ``ctrl_ingress_pps_count``.
+  ``kfs_ctrl_pps`` now keeps the count and the count plus one in two
+  registers (``u_pps.pps_count_q`` and ``u_pps.pps_count_next_q``), which
+  advance together on an accepted or missing edge. The time port and PRDATA
+  read one select between the two, made on the accept decision of the cycle,
+  so neither waits on a carry. The checker asserts that the second register
+  stays one above the first.
 - ``kfs_ctrl`` start gating. A STOP and a PPS_PERIOD write act on the start
   pulse and the PPS checker in their access cycle. APB4 follows every setup
   phase with its access phase, and a register access completes in its first
@@ -151,9 +154,11 @@ the step that ``make timing`` runs per unit (134, 170, 23 and 34 seconds,
 links, because a path of the search to control crosses them. The ingress row
 came out unchanged. The rows of the other eight units are from before the
 search, and their RTL did not change with it. ``kfs_ctrl`` and ``kfs_dedisp``
-then ran again by ``syn/timing_unit.sh`` after the changes described under
-Timing measures in the RTL (21 and 382 seconds, beside other jobs), and their
-rows are from those runs.
+ran again by ``syn/timing_unit.sh`` after the changes described under
+Timing measures in the RTL, and once more, one at a time, after the PPS count
+of ``kfs_ctrl`` went into ``kfs_ctrl_pps`` and the run control of
+``kfs_dedisp`` into ``kfs_dedisp_run`` (19 and 143 seconds, 0.3 and 0.7 GB
+peak, beside layout runs). Their rows are from these last runs.
 
 ==================  =======  ======  =======  =======  ==================================================================================
 Unit                Cells    Slack   Input    Output   Worst path
@@ -161,10 +166,10 @@ Unit                Cells    Slack   Input    Output   Worst path
 ``kfs_ingress``     26,769   179.5   179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         631,537  161.4   726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
 ``kfs_dma``         76,247   118.2   378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
-``kfs_ctrl``        12,282   158.6   158.6    158.6    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
+``kfs_ctrl``        12,144   218.3   218.3    218.3    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
 ``kfs_twiddle``     5,732    555.7   839.1    1,194.6  inside the coarse-fine product
 ``kfs_filterbank``  60,260   2.8     2.8      2.8      ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
-``kfs_dedisp``      98,078   26.3    169.8    169.8    ``u_boxcar.ret_tag_s0`` to the running sums ``u_boxcar.slot_running_q``
+``kfs_dedisp``      102,750  64.5    169.5    169.5    ``u_boxcar.ret_tag_s0`` to the running sums ``u_boxcar.slot_running_q``
 ``kfs_pfb``         96,282   665.4   859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
 ``kfs_separate``    33,891   409.4   409.4    1,174.3  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8   883.8    1,188.8  stage 1 registers to one partial product of stage 2
@@ -177,9 +182,11 @@ frame input to the grant of the overlay port and leaves 2.8 ps. Its worst
 path between registers is still ``r3_ctx`` to ``u_pack.s1_low``, with
 317.8 ps. The next smallest slack is that of ``kfs_dedisp``, in the boxcar
 running sums, and then that of ``kfs_stokes``, in its stage 2 partial
-products. The overlay request of ``kfs_dedisp`` leaves 262.8 ps from a
-register (``channel_log2_q`` through the value address) and 169.8 ps from
-the value input through the run end.
+products. The overlay request of ``kfs_dedisp`` leaves 268.3 ps from a
+register (``u_run.channel_log2_q`` through the value address) and 169.5 ps
+from the value input through the run end. In ``kfs_ctrl`` the path from the
+PPS window check through the count select leaves 482.9 ps at
+``ctrl_ingress_pps_count`` and 433.1 ps at ``apb_prdata``.
 
 ``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
 ingest, on a path from the written-word count (``written_q``) through the
@@ -216,8 +223,11 @@ through the PPS missing decision into the carry of a statistics counter.
 The boxcar search stays close to the margin. An earlier run of
 ``kfs_dedisp`` gave -22.6 ps into the boxcar running sums
 (``u_boxcar.slot_running_q``), the run before the measures above gave
-51.3 ps, and the current run gives 26.3 ps on the same endpoints, so the
-figure moves by some tens of picoseconds from one synthesis to the next.
+51.3 ps, the run after them 26.3 ps and the current run 64.5 ps on the same
+endpoints. The same script on a copy of this tree with the run control still
+inside ``kfs_dedisp`` gave 35.9 ps there (103,433 cells), so the figure moves
+by some tens of picoseconds from one synthesis to the next, even for RTL that
+only differs in its hierarchy.
 
 Paths between units
 -------------------

@@ -50,6 +50,7 @@ rtl/dedisp/kfs_dedisp_port.sv
 rtl/dedisp/kfs_dedisp_boxcar.sv
 rtl/dedisp/kfs_dedisp_select.sv
 rtl/dedisp/kfs_dedisp_queue.sv
+rtl/dedisp/kfs_dedisp_run.sv
 rtl/dedisp/kfs_dedisp.sv
 rtl/dma/kfs_dma.sv
 rtl/dma/kfs_dma_axi_write.sv
