@@ -72,12 +72,12 @@ tap cells of placement.
      - one in ``kfs_separate``
    * - ``kfs_separate_half`` ``HALF=0``
      - 13
-     - 17,084
-     - low half, 128 reorder bank macros in the count
+     - 17,393
+     - low half, 32 reorder bank macros in the count
    * - ``kfs_separate_half`` ``HALF=1``
      - 13
-     - 18,232
-     - high half, 128 reorder bank macros in the count
+     - 17,767
+     - high half, 32 reorder bank macros in the count
    * - ``kfs_separate_pair``
      - 13
      - 3,936
@@ -193,9 +193,9 @@ The choices follow from these counts.
   cells and 256 ``fakeram7_64x21`` macros, and in three runs its detailed
   routing grew past 24 GB in the first iteration. The unit only connects its
   frame control ``kfs_separate_frame``, the two halves of the reorder buffer
-  (``kfs_separate_half``, 32 banks and 128 macros each) and the pairing and
-  separation ``kfs_separate_pair``. The four pieces add up to 40,853 cells,
-  against 41,209 for the unit synthesized whole from the same RTL.
+  (``kfs_separate_half``, 32 banks and 32 macros each) and the pairing and
+  separation ``kfs_separate_pair``. The banks take one ``fakeram7_128x64``
+  each at 13 (see Not laid out for why).
 - ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
   fit whole.
 - The FFT is laid out by submodule. ``kfs_fft``, ``kfs_fft_rotator`` and

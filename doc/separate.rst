@@ -206,4 +206,10 @@ high half, 32 banks  N/64 x 36     kfs_ram_sp
 ===================  ============  ==============
 
 At LOG2_POINTS = 17 each bank is one fakeram7_2048x39 macro, 64 in all. Up to
-LOG2_POINTS = 12 a bank holds at most 4,096 bits and stays in flops.
+LOG2_POINTS = 12 a bank holds at most 4,096 bits and stays in flops. The banks
+choose the stand-in shape with the fewest macros (``FEWEST_MACROS`` of
+``kfs_ram_sp``), where other RAMs choose the least capacity. At 17 both rules
+give fakeram7_2048x39. At 13, the size of the layout, a bank is one
+fakeram7_128x64 rather than four fakeram7_64x21, because detailed routing of
+a half with 128 of the small macros grew past the 23 GB of the layout
+machine (see the note on layout).
