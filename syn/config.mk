@@ -94,6 +94,12 @@ KFS_HOLD_MARGIN_TOPS = kfs_sk_control kfs_pfb_memory kfs_integrator \
 ifeq ($(KFS_TOP),kfs_dma_ring)
 export HOLD_SLACK_MARGIN ?= 30
 endif
+# The low half of the reorder buffer failed BC hold by 1.0 ps on the same kind
+# of path, from a write-data register into a fakeram7_128x64 whose clock pin
+# is 20 ps later than the register's. The high half passed at 10 ps and keeps it.
+ifeq ($(KFS_TOP)$(findstring HALF 0,$(KFS_TOP_PARAMS)),kfs_separate_halfHALF 0)
+export HOLD_SLACK_MARGIN ?= 30
+endif
 ifneq ($(filter $(KFS_TOP),$(KFS_HOLD_MARGIN_TOPS)),)
 export HOLD_SLACK_MARGIN ?= 10
 endif
