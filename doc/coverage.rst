@@ -86,6 +86,7 @@ one top-level run, median                       11 s         9 s       0.09 GB
 ``ram_unit`` (its macro build is one compile)   11 min 5 s   563 s     0.73 GB
 four mutants (ids 1, 5, 21, 28), one at a time  8 min 2 s    623 s     0.61 GB
 six mutants (ids 35 to 40), two at a time       2 min 49 s   322 s     0.31 GB
+12 mutants (ids 41 to 52), one at a time        7 min 50 s   753 s     0.66 GB
 ``make lint``                                   23 s         14 s      0.14 GB
 ``make elab``                                   44 s         30 s      0.64 GB
 formal jobs one after another                   42 min 22 s  2,835 s   1.9 GB
@@ -118,9 +119,11 @@ timing run, took 64 minutes 49 seconds. There the formal task ``reach1`` ran
 past its then 30-minute limit and ``ram_unit`` came within 8 s of its
 1,800 s limit, so both limits are now an hour. The limits only catch a hang.
 
-The mutant table has 36 rows. The first 30 held 18 rows in control logic and
-12 in data, and six data rows (ids 35 to 40, in the Stokes, ingress, PFB,
-separation and SK units) were drawn afterwards to bring the table to half.
+The mutant table has 48 rows, 24 in control logic and 24 in data. The first
+30 held 18 rows in control logic and 12 in data, and six data rows (ids 35 to
+40, in the Stokes, ingress, PFB, separation and SK units) were drawn afterwards
+to bring the table to half. The transient search added 12 rows (ids 41 to 52,
+see Mutants below).
 Row 39 issues extra reads on a single-port bank whose data the unit
 discards, and only the separation checker's assertions catch it. The unit
 test's data checks pass on it with the checker unbound.
@@ -360,3 +363,51 @@ row 22, ``ended_integ_first`` restarts at 1      PASS                           
 The times are from single runs at ``nice -n 10`` beside layout runs, with eqy
 at ``-j 2``. ``python3 scripts/mutants.py run 22``, which runs the row's test
 and then the proof, took 92 s, 43 s of it for the proof. In the last ``.ci/run`` the proof passed in 50 s.
+
+The transient search added rows 41 to 52, drawn with the script's fixed seed
+and four lines to a draw, two in control logic and two in data. The
+``dedisp`` draw took its lines from every file of ``rtl/dedisp`` except the
+checker. The filterbank and control draws were given only the lines that the
+search added to ``kfs_filterbank``, ``kfs_filterbank_pack`` and ``kfs_ctrl``
+(the value tap, the overlay port, the search registers and the read select
+that carries them), because the script draws from a whole unit. The order of
+the lines and the fault of each row are the script's own. Each row runs the
+unit test that reaches its line, and none needs a top-level case.
+
+All 12 rows are caught. Rows 42, 45, 47 and 51 first fail on an assertion of a
+checker. We ran these four again with Verilator's ``--no-assert``, and the
+testbench's own checks then fail on each of them, on row 51 only through the
+watchdog.
+
+===  ==================================================  ============  ===================================  =====
+Row  Fault                                               Test          First failure                        Time
+===  ==================================================  ============  ===================================  =====
+41   ``kfs_dedisp_curve`` takes a table request when     curve unit    answer tags and error bits           17 s
+     none is presented
+42   ``kfs_dedisp_curve`` answers every table but its    curve unit    answer checker, answer bound         17 s
+     own
+43   ``kfs_dedisp_walk_lane`` subtracts the bin word     walk unit     a word written twice in one          30 s
+     from the trial's base                                             time sample
+44   ``kfs_dedisp_boxcar`` sets the sign bit of the      boxcar unit   scores against the model             11 s
+     scaled sum
+45   the tap's close mark is set at the end of every     filterbank    checker, record end after the        20 s
+     spectrum                                            unit          close mark
+46   the overlay is granted on every request, and on     filterbank    grant in reset                       20 s
+     free cycles at C >= 16 without one                  unit
+47   the overlay is granted on any request while the     filterbank    checker, grant outside an open       20 s
+     filterbank is enabled, whatever C and the           unit          search run
+     datapath's use
+48   the tap marks a record start on every group but     filterbank    tap record framing                   21 s
+     the first                                           unit
+49   ``PPS_LATCH_SPECTRUM_HI`` is placed on every        control unit  register read checks                 80 s
+     read but its own
+50   ``STATUS`` is placed on every read but its own      control unit  register read checks                 78 s
+51   ``SEARCH_CURVE_COUNT`` is decoded at every          control unit  checker, curve count written         78 s
+     address but its own                                               only by its own write
+52   PRDATA ANDs the setup and access read data          control unit  register read checks                 77 s
+===  ==================================================  ============  ===================================  =====
+
+The times are for one row with ``nice -n 10`` beside layout runs, and include
+the copy of the tree and the lint build that the script makes for each row.
+Row 43 was drawn in ``kfs_dedisp_walk`` and followed its line into
+``kfs_dedisp_walk_lane`` when the walk was split for layout.
