@@ -354,21 +354,23 @@ through the filterbank's grant back into a search register. We ran
 ``kfs_filterbank``, ``kfs_ctrl`` and ``kfs_ingress`` from the runs above,
 with ``--bound`` for the seven other units from their rows in the table.
 With ``kfs_ctrl`` and ``kfs_ingress`` timed, the bounds form no loop. The
-script checked 85 links and all of them passed:
+script checked 85 links and all of them passed. The table is from its last
+run, on the rows of ``kfs_ctrl`` and ``kfs_dedisp`` after the PPS count and
+the run control moved, with the same bounds:
 
 ==================================================  =======  ==========================================================================
 Links                                               Margin   Worst path
 ==================================================  =======  ==========================================================================
-Overlay request, ``kfs_dedisp`` to the filterbank   218.7    search register, request, filterbank grant, a search register
-``filterbank_busy`` to ``chain_busy``               436.4    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
-Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           464.7    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
-Value tap, the filterbank to ``kfs_dedisp``         581.6    value register, run end, request, filterbank grant, a search register
-Queue head and search status read by control        721.2    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-``sk_filterbank_frame`` to the filterbank           761.0    ``kfs_sk`` bound, filterbank grant, a search register
-Overlay answer, the filterbank to ``kfs_dedisp``    785.7    ``filterbank_dedisp_overlay`` register to a search register
-Search events to the statistics counters            1,220.6  ``dedisp_ctrl_dropped_event`` register to a ``kfs_ctrl`` register
-Curve table answers                                 1,515.0  ``dedisp_ctrl_table_rsp`` register to a ``kfs_ctrl`` register
-Configuration and table requests to ``kfs_dedisp``  1,724.5  ``ctrl_units_table_req`` register to a search register
+Overlay request, ``kfs_dedisp`` to the filterbank   263.6    search register, request, filterbank grant, a search register
+``filterbank_busy`` to ``chain_busy``               497.1    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
+Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           432.0    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
+Value tap, the filterbank to ``kfs_dedisp``         620.7    value register, run end, request, filterbank grant, a search register
+Queue head and search status read by control        696.8    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+``sk_filterbank_frame`` to the filterbank           800.4    ``kfs_sk`` bound, filterbank grant, a search register
+Overlay answer, the filterbank to ``kfs_dedisp``    825.1    ``filterbank_dedisp_overlay`` register to a search register
+Search events to the statistics counters            1,198.0  ``dedisp_ctrl_dropped_event`` register to a ``kfs_ctrl`` register
+Curve table answers                                 1,509.5  ``dedisp_ctrl_table_rsp`` register to a ``kfs_ctrl`` register
+Configuration and table requests to ``kfs_dedisp``  1,724.4  ``ctrl_units_table_req`` register to a search register
 ==================================================  =======  ==========================================================================
 
 The overlay request had -85.2 ps in the same check before ``decreasing`` was
