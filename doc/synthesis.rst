@@ -199,17 +199,25 @@ and macros did not change.
 
 ``kfs_filterbank`` and ``kfs_dedisp`` were synthesized after the transient
 search was added, one at a time (``KFS_SYNTH_JOBS=1 syn/run_synth.sh
-kfs_filterbank``, then the same for ``kfs_dedisp``, 148 and 222 seconds, each
-with its largest process at 0.7 GB). Their rows are those that
-``syn/report.py`` printed from these runs, and the totals are the sums of
-the rows. The value tap and the overlay port took the filterbank from 67,564
-to 67,994 cells and from 9,235.6 to 9,279.8 µm², and its bits and macros did
-not change. ``kfs_ctrl`` gained the search registers and the candidate queue
-reads, and it was not synthesized again, so its row is that of the RTL
-before the search. ``kfs_separate`` was synthesized once more after it was
-cut into the submodules of its layout pieces (``syn/run_synth.sh
-kfs_separate``, 50 seconds). Its cells went from 41,938 to 40,797 and its
-cell area from 5,989.9 to 6,015.1 µm², with the same bits and macros. The RTL of the other units did not change, apart from the
+kfs_filterbank``, 148 seconds, with its largest process at 0.7 GB). The value
+tap and the overlay port took the filterbank from 67,564 to 67,994 cells and
+from 9,235.6 to 9,279.8 µm², and its bits and macros did not change.
+``kfs_dedisp`` and ``kfs_ctrl`` were synthesized again on the RTL of this tree
+(``syn/run_synth.sh kfs_dedisp kfs_ctrl``, two at a time), after the walk was
+cut into its frame and lanes, the run control became ``kfs_dedisp_run`` and
+control gained the search registers, the candidate queue reads and
+``kfs_ctrl_pps``. That run shared the machine with a CI run and two layout
+runs, so its wall times (1,270 and 251 seconds) are longer than alone. The
+search unit went from 120,142 cells and 16,379.9 µm² before the cuts to
+127,640 cells and 17,147.6 µm², most of it in the walk, whose lanes are now
+mapped as modules of their own (60,725 cells before, 68,055 after). Control
+went from 14,357 cells and 1,895.0 µm² before the search to 15,983 and
+2,109.0 µm². Their rows are those that ``syn/report.py`` printed from that
+run, and the totals are the sums of the rows. ``kfs_separate`` was
+synthesized once more after it was cut into the submodules of its layout
+pieces (``syn/run_synth.sh kfs_separate``, 50 seconds). Its cells went from
+41,938 to 40,797 and its cell area from 5,989.9 to 6,015.1 µm², with the same
+bits and macros. The RTL of the other units did not change, apart from the
 search fields of the shared configuration type, which they do not read.
 
 Bits are logical bits as the RTL declares them, and macro bits are the
@@ -296,10 +304,10 @@ cells, every instance of a kept module counted.
      - 73,728
      - 73,728
      - 8 fakeram7_256x32, 2 fakeregfile_64x64
-     - 120,142
-     - 16,379.9
+     - 127,640
+     - 17,147.6
      - 3,210.5
-     - 222
+     - 1,270
    * - ``kfs_dma``
      - 786,432
      - 786,432
@@ -312,23 +320,23 @@ cells, every instance of a kept module counted.
      - 0
      - 0
      - none
-     - 14,357
-     - 1,895.0
+     - 15,983
+     - 2,109.0
      - 0
-     - 74
+     - 251
    * - Total
      - 43,888,768
      - 44,438,272
      - 6,104 macros
-     - 1,690,278
-     - 229,842.5
+     - 1,699,402
+     - 230,824.2
      - 1,859,489.8
-     - 2,930
+     - 4,155
 
-Logical bits come from the elaborated hierarchy of every unit. We elaborated
-the nine units that were not synthesized again on the RTL of this tree
-(``syn/run_synth.sh --elaborate``), and ``syn/report.py`` then counted all
-eleven. The total is 43,888,768 bits against the limit of 44,000,000, which
+Logical bits come from the elaborated hierarchy of every unit. Beside the
+synthesis of ``kfs_dedisp`` and ``kfs_ctrl`` we elaborated the other nine
+units on the RTL of this tree (``syn/run_synth.sh --elaborate``), and
+``syn/report.py`` then counted all eleven. The total is 43,888,768 bits against the limit of 44,000,000, which
 leaves 111,232 bits. The search adds its delay curve (N/64 x 32, 65,536 bits)
 and its candidate queue (64 x 128, 8,192 bits) to the 43,815,040 bits of the
 design without it. Its buffers and per-trial state sit in the filterbank's
@@ -392,9 +400,9 @@ Notes on the figures:
 - ``kfs_dedisp`` holds its delay curve (2,048 words of two 16-bit entries) in
   eight fakeram7_256x32 and its candidate queue (64 entries of 128 bits) in
   two fakeregfile_64x64, so its macros carry no unused bits. The walk
-  (``kfs_dedisp_walk``) takes 60,725 of its 120,142 cells and 8,531.0 of its
-  16,379.9 µm². The boxcar search takes 23,729 cells and the candidate
-  selection 14,765.
+  (``kfs_dedisp_walk``, its frame and 16 lanes) takes 68,055 of its 127,640
+  cells and 9,310.0 of its 17,147.6 µm². The boxcar search takes 24,055 cells
+  and the candidate selection 14,531.
 - With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
   capacity and count go to fakeram7_256x32, with half the rows. The FFT's RAM
   delay lines and the integrator RAM use that shape.
@@ -419,9 +427,9 @@ What was not run
   buffered yet. ``make timing`` synthesizes each unit again, builds the fanout
   trees and times it, as the note on timing at 384 MHz describes.
 - The top level is not synthesized as one block, only unit by unit.
-- After the transient search was added, only ``kfs_filterbank`` and
-  ``kfs_dedisp`` were synthesized. The other nine units were elaborated for
-  the bit count and not synthesized again, ``kfs_ctrl`` included.
+- After the transient search was added, only ``kfs_filterbank``,
+  ``kfs_dedisp`` and ``kfs_ctrl`` were synthesized. The other eight units were
+  elaborated for the bit count and not synthesized again.
 - Flat synthesis of the units other than ``kfs_fft`` was not repeated on
   this RTL, so the area that hierarchy costs is not measured.
 - The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which
