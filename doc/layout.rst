@@ -195,7 +195,7 @@ The choices follow from these counts.
   frame control ``kfs_separate_frame``, the two halves of the reorder buffer
   (``kfs_separate_half``, 32 banks and 32 macros each) and the pairing and
   separation ``kfs_separate_pair``. The banks take one ``fakeram7_128x64``
-  each at 13 (see Not laid out for why).
+  each at 13 (see Reorder buffer for why).
 - ``kfs_ctrl``, ``kfs_ingress``, ``kfs_integrator`` and ``kfs_filterbank``
   fit whole.
 - The FFT is laid out by submodule. ``kfs_fft``, ``kfs_fft_rotator`` and
@@ -654,6 +654,46 @@ the check. Every row passed
      - 0
      - 3,733
      - pass
+   * - ``kfs_separate_frame:13``
+     - 2,085, 2,134
+     - 0
+     - 1,245.0
+     - 1,532.2
+     - 60.6
+     - 27.1
+     - 0
+     - 310
+     - pass
+   * - ``kfs_separate_pair:13``
+     - 4,652, 4,695
+     - 0
+     - 913.6
+     - 1,411.2
+     - 110.5
+     - 53.9
+     - 0
+     - 454
+     - pass
+   * - ``kfs_separate_half:13:HALF=1``
+     - 27,243, 31,563
+     - 0
+     - 1,235.5
+     - 1,524.9
+     - 52.9
+     - 13.2
+     - 0
+     - 2,895
+     - pass
+   * - ``kfs_separate_half:13:HALF=0``
+     - 27,045, 33,532
+     - 0
+     - 1,060.8
+     - 1,483.8
+     - 54.9
+     - 23.4
+     - 0
+     - 6,477
+     - pass
 
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
@@ -764,35 +804,60 @@ placement for the last 17 minutes of this run's detailed routing. Its worst
 hold path at BC (+17.6 ps) is into a FIFO macro, with the 30 ps repair of the
 DMA ring pieces.
 
-Not laid out
-------------
-
-The four pieces of ``kfs_separate`` at 13 (``kfs_separate_frame``, the two
-``kfs_separate_half`` and ``kfs_separate_pair``) have no layout yet.
+Reorder buffer
+--------------
 
 ``kfs_separate`` was first laid out whole at 13, with 42,655 cells and 256
 ``fakeram7_64x21`` macros, the reorder banks. No run reached the end of
-detailed routing on this machine of 23 GB, which is why the unit is now laid
-out by submodule (see Pieces).
+detailed routing on this machine of 23 GB.
 
 * With the 2 µm halo at 40% utilization the macro placer found no solution
   (MPL-0040) and the run stopped in its floorplan.
 * With the 6 µm halo that these macros need for pin access (see
   ``kfs_pfb_memory`` above), 12% utilization and the M5 straps of
-  ``syn/pdn_narrow.tcl``, floorplan trials placed the macros at 6 µm with
-  12%, 5 µm with 20% and 4 µm with 18%, and failed at 6 µm with 16% and 20%.
-  ``syn/config.mk`` gives the halves the 6 µm, 12% settings.
-* The 6 µm, 12% run was killed by the kernel for memory in the first iteration
-  of detailed routing, at 24.3 GB, first with eight threads and then, from
-  its own global-route database, with four. A run at 4 µm and 18% (a core of
-  121,600 µm² against 182,400 µm²) with four threads was killed the same way
-  at 24.3 GB, 30% into the first iteration. Placement, clock tree and global
-  routing had passed in each, and beside the last two only small builds ran,
-  under 1 GB together. Runs stopped by memory count as no attempt.
+  ``syn/pdn_narrow.tcl``, the run was killed by the kernel for memory in the
+  first iteration of detailed routing, at 24.3 GB, with eight threads and
+  then, from its own global-route database, with four. A run at 4 µm and
+  18% with four threads was killed the same way, 30% into the first
+  iteration.
+
+The unit was then cut into four pieces (see Pieces). A half of the reorder
+buffer with 128 ``fakeram7_64x21`` macros, at 6 µm and 12%, was killed the
+same way at 24.1 GB. Resumed from its global-route database with
+``MALLOC_ARENA_MAX=2``, it held 12.9 GB a tenth of the way into the first
+iteration, as before. The router counted 7.1 million V1 shapes in it,
+against 2.0 million in ``kfs_pfb_memory``. The banks therefore choose the stand-in shape
+with the fewest macros (``FEWEST_MACROS`` of ``kfs_ram_sp``, Separation note,
+Memories), one ``fakeram7_128x64`` per bank at 13 and 32 per half. At full
+size both rules give the same ``fakeram7_2048x39``, so the SRAM and macro
+figures of ``make synth`` do not change. Floorplan trials with the 6 µm halo
+placed the 32 macros at 30% and failed at 35% and 40% (MPL-0003), and
+``syn/config.mk`` gives the halves 30% with the narrow M5 straps. Runs
+stopped by memory count as no attempt.
+
+The frame control and the pairing passed their first runs (rows above), in
+310 s and 454 s. The high half (``HALF=1``) passed its first run in 2,895 s
+with three threads, and detailed routing peaked at 20.9 GB, with only small
+builds beside it.
+
+The low half (``HALF=0``) failed its first attempt on hold at the fast
+corner. Every net was routed with no DRC violation, and setup held (+1,062.6
+ps at WC, +1,478.6 ps at BC), as did hold at WC (+40.8 ps), but hold at BC was
+-1.0 ps on a path from the write-data register of bank 11 into the
+``wd_in`` pin of its ``fakeram7_128x64``, whose clock pin is 20 ps later on
+the tree than the register's. That run placed 27,045 cells, ended with
+32,219, took 4,733 s with three threads, including 29 minutes held before
+detailed routing, and peaked at 20.7 GB. ``syn/config.mk`` now has the low
+half repair hold to 30 ps, as the DMA ring pieces do, which is a repair
+target and not a constraint. The second attempt passed (row above) in
+6,477 s with three threads, including 19 minutes held before detailed routing
+while a CI run and another layout had the memory, and peaked at 18.7 GB.
+Its worst hold path at BC (+23.4 ps) is again into a bank macro.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
 ``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
-ring 1 of the DMA 11.3 to 12.5 GB and ring 0 at 13 20.2 GB, a lane stage of
+ring 1 of the DMA 11.3 to 12.5 GB, ring 0 at 13 20.2 GB, a half of the
+reorder buffer at 13 18.7 to 20.9 GB, a lane stage of
 11,000 to 15,600 cells 3.6 to 5.4 GB, the lane stage with ``STAGE`` 0 (31,600
 cells, mostly flops) 15.2 GB, and ``kfs_ingress`` (34,000 cells) peaked at
 11.9 GB. On this machine two such runs do not fit side by side, so each run

@@ -136,11 +136,16 @@ initial state on fixed seeds.
 | Planted faults, the 36 rows of `dv/mutants/mutants.tsv` (18 control, 18 data) | every one caught, at most two waived as equivalent | 35 of 36 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity | every task passes, a bounded one with its depth | 28 of 28 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), and every table answer within its unit's bound. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 30 min 29 s for `.ci/run` on a clean clone, beside a layout run and smaller builds (formal beside the rest, ending with them) | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 35 of 39 pieces pass, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces. the four pieces of `kfs_separate` at 13 are not laid out yet (see Known issues) | `make pnr` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 39 of 39 pieces pass, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
-`make formal` or `make ci` come from the final `make ci` run on this tree. The
+`make formal` or `make ci` come from the last `make ci` run, on this tree before
+`kfs_separate` was cut into its layout pieces. The cut was proved equivalent
+to the single module it replaced (Separation note, Structure), and its unit
+test and the netlist test of its pieces pass on the new RTL. The one later
+change to it, the macro shape of its banks, applies only to the ASAP7 build
+with stand-in macros, which the suite does not simulate. The
 suite runs once there, inside `make coverage`, and `make test` runs the same
 suite without coverage. The dB and LSB figures of the FFT and twiddle unit
 tests are those given in their notes.
@@ -181,6 +186,10 @@ piece is a whole unit or a submodule with its parameters, at the smallest
 size that keeps it near 30,000 cells, because 60,000 cells need about 18 GB
 in routing. Most pieces are at `LOG2_POINTS`=10. `kfs_separate` and ring 0
 of `kfs_dma` are at 13, where their RAM banks are macros rather than flops.
+The reorder banks of `kfs_separate` take one macro each there (32 per half
+of the buffer), because a half with four small macros per bank needed more
+memory in detailed routing than this machine has (`doc/layout.rst`, Reorder
+buffer). At full size the shape of those banks does not change.
 Units that stay larger at 10 (the FFT, PFB, Stokes, SK and DMA) only connect
 submodules, and those are laid out one by one. Every flop of the design sits
 in some piece, the reset synchronizer of `kfs_top` included, and the only
@@ -195,19 +204,17 @@ lists the pieces with their cell counts and results.
 Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
-detected and halts the DMA, except for the one case listed below. The block
-is not released, because the four layout pieces of `kfs_separate` at 13
-have no layout yet.
+detected and halts the DMA, except for the one case listed below. Every
+layout piece passes sign-off. This is release 1.0.
 
 ## Known issues
 
-- Layout sign-off covers 35 of the 39 pieces of `PNR_PIECES`
-  (`doc/layout.rst`, Results, Second attempts and Not laid out).
-  `kfs_separate` at 13 (42,655 cells, 256 RAM macros) had no layout whole:
-  with the halo its macros need, detailed routing was killed for memory at
-  24.3 GB in its first iteration in three runs on this machine of 23 GB. It
-  is now laid out as four submodules (frame control, two halves of the
-  reorder buffer with 128 macros each, pairing), which have no layout yet.
+- Layout runs at reduced size, piece by piece (see Layout). `kfs_separate`
+  at 13 (42,655 cells, 256 RAM macros) had no layout whole, and a half of its
+  reorder buffer with 128 small macros did not fit this machine of 23 GB in
+  detailed routing either. Its halves are laid out with one macro per bank,
+  which the full-size design also has. The low half passed on its second
+  attempt, after its hold repair target was raised to 30 ps.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
