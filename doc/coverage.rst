@@ -102,13 +102,16 @@ tests at a time and the mutants with four workers.
 In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
-The last run of ``.ci/run``, on a clean clone of this tree before its last
-changes to the layout note, this note and the README, passed every step in
-1,829 s (30 minutes 29 seconds), beside a layout run and smaller builds: lint
-24 s, elab 31 s, coverage 1,152 s (the top-level suite 1,149 s, 85 of 85
-runs), mutants 621 s (35 of 36 caught and the survivor proved equivalent, see
-Mutants below) and formal beside them, all 28 tasks passing. The run before it, 1,651 s, gave the same
-results. An earlier run, beside two layout runs that held free memory under 2
+The last run of ``.ci/run``, on a clean clone of this tree with the
+transient search, before its last changes to the notes and the README, passed
+every step in 2,856 s (47 minutes 36 seconds) beside layout runs that held 10
+to 15 GB and a full-size simulation: lint 39 s, elab 55 s, coverage 1,455 s
+(19 of 19 tests, the top-level suite 100 of 100 runs), mutants 1,305 s (47 of
+48 caught and the survivor proved equivalent, see Mutants below) and formal
+beside them, all 36 tasks passing. A rehearsal before it, on the tree before
+``kfs_dedisp_walk`` only wired its frame and lanes had a whole-file exclusion,
+failed coverage on that file alone and passed the rest in 2,084 s. On the tree
+before the search, two runs took 1,829 s and 1,651 s. An earlier run, beside two layout runs that held free memory under 2
 GB, failed on two time limits: the coverage build of the control unit test
 passed its 600 s limit (it takes about 8 minutes on a loaded machine), and the
 ``ctrl`` proof its 10-minute sby limit. Both limits were raised (900 s and 30

@@ -9,6 +9,8 @@ The block forms full Stokes, excises RFI by spectral kurtosis, integrates
 long spectra and writes them, with a requantized filterbank stream, into two
 host rings over AXI4. The RTL is SystemVerilog for the ASAP7 flow, and one
 top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
+After release 1.0 the block gained a transient search on the filterbank
+stream (see Transient search below).
 
 ```
  ADC X,Y ──> ingress ──> PFB ──> FFT ──> reorder and ──> Stokes ──> SK ──> integrator ──┐
@@ -18,6 +20,7 @@ top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
              diode)              rotator                                  └─> filterbank ┘
                                  + twiddles                                   (C, S sums, gain,
                                                                                8/4/2 bits)
+                                                                              filterbank values ──> transient search ──> candidate queue, read over APB
  APB4 ──> control (registers, shadow commit, PPS checker and time base, statistics, interrupt) ──> every unit
 ```
 
@@ -49,6 +52,43 @@ top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
   break AXI4, and interrupt coalescing.
 - Shadow registers that commit together at an armed spectrum, start on an
   accepted PPS edge, PPS latching, missing and doubled PPS detection.
+
+## Transient search
+
+Added after release 1.0. `kfs_dedisp` sits beside the filterbank and searches
+its output values for dispersed pulses while the filterbank runs with C of
+16 or more (`doc/dedisp.rst`, the Transient search note).
+
+- Incoherent dedispersion over N_DM = 16 to 256 trial dispersion measures,
+  in groups of 16 trial lanes. Channel o of trial d lags by
+  (k_0 + d.dk).u(o)/2^16 samples, rounded, where u is a monotonic delay
+  curve of up to N/32 16-bit entries that the host loads.
+  Runs of channels with equal delay are summed and added to the trial's
+  buffer with one read-modify-write per buffer word.
+- Boxcars of 1 to 2^(W-1) samples (W from 1 to 8) on each dedispersed
+  series, from running sums with the history read back from the buffer, a
+  baseline and a spread by exponential averages, scores with the 2^(-k/2)
+  constants, a test against T times the spread and a warm-up.
+- The best trial of each time sample by cross multiplication, merged over
+  H_c time samples, and a 64-entry candidate queue read over APB in four
+  words, with a level register, a candidate interrupt and a counter of
+  candidates dropped at a full queue. A push into a full queue drops the new
+  entry and never overwrites.
+- An admission check at every restart: the filterbank on with C >= 16, the
+  curve loaded for this channel count and monotonic, no noise-diode
+  switching, the buffers within the space and the work of a record within
+  the cycles of the next record. A refused search sets a sticky status bit
+  and its interrupt, searches nothing, and the filterbank runs on alone. An
+  admitted search never skips a time sample.
+- The buffers, the per-trial state and a store of two time samples live in
+  the filterbank accumulator above word N/256, through a port of lowest
+  priority that leaves the filterbank's cycles and its table answer bound
+  unchanged. The search adds only the delay curve (65,536 bits) and the
+  candidate queue (8,192 bits) to the SRAM. It has no pin of its own.
+- The search settings are shadow registers and commit with the rest at the
+  armed spectrum. A STOP or a commit ends the search's run with the
+  filterbank's, pushes the held candidate and keeps the queue. Reset empties
+  the queue.
 
 The specification is in `doc/`: `interface.rst` for the pins, registers and
 record formats, one note per unit, and `design_review.rst` for the review
@@ -93,7 +133,10 @@ model and an AXI4 memory slave with random ready and late responses, and its
 scoreboard compares every published record with the model, field by field.
 Every unit also has a testbench of its own. Checker modules with concurrent
 assertions are bound into every test, and every test starts from random
-initial state on fixed seeds.
+initial state on fixed seeds. The model computes the transient search's
+queue entries, drop count, refusals and counters from the Transient search
+note, written by verifiers who read no RTL body, and a NumPy brute-force
+dedispersion of the model's filterbank values checks its dedispersed series.
 
 ## Measured results
 
@@ -106,10 +149,10 @@ initial state on fixed seeds.
 | SK flagged fraction on Gaussian noise, M = 16, false-alarm rate 0.01 (thresholds 5,107 and 15,473), 2^17 | within 25% | 0.0097 | `make targets` |
 | X-only white noise 20 LSB rms, total Y power over total X power at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone at 0.1 fs, Y over X in the tone channel, reference model, 2^17 | 80 dB down | 86.9 dB | `make model` |
-| On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,815,040 bits, 184,960 below the limit, held in stand-in macros of 44,364,544 bits | `make synth` |
-| Standard cells and cell area at full size, per unit | reported | 1,569,706 cells and 213,418.5 µm² in all (macros 1,856,279.4 µm²) | `make synth` |
-| Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +112.8 ps (`kfs_stokes`) to +665.4 ps, every unit | `make timing` |
-| Paths between units against their link budget, same run | 0 or more | every one of 69 links, worst margin 467.9 ps, and the five links of `kfs_integrator` again after its last change, worst 664.4 ps (`doc/timing.rst`) | `make timing` |
+| On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,888,768 bits, 111,232 below the limit, held in stand-in macros of 44,438,272 bits (the transient search adds 73,728) | `make synth` |
+| Standard cells and cell area at full size, per unit | reported | 1,699,402 cells and 230,824.2 µm² in all (macros 1,859,489.8 µm²), 127,640 cells of them in `kfs_dedisp` | `make synth` |
+| Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +2.8 ps (`kfs_filterbank`, frame input to the overlay grant) to +665.4 ps, every unit, `kfs_dedisp` +64.5 ps | `make timing` |
+| Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added (`doc/timing.rst`) | `make timing` |
 | Ports of `kfs_top`, 2^10 | two 64-bit sample lanes with valid, APB4 32-bit, AXI4 128-bit master, PPS, noise-diode output, interrupt | driven and checked by the ADC, APB host, AXI4 slave and PPS models in every top-level run | `make coverage` |
 | Output congestion, 2^10 | no stall, whole records dropped and counted, none corrupted | `ring_full`, `ring_full_both`, `fifo_overflow` and `stop_restart` pass, with the drop counts of headers and counters as the model gives them | `make coverage` |
 | Sample ingress, 2^10 and 2^12 | alignment-pattern check, overrange counters, 256-bin histogram per polarization, tone-plus-noise test source | every output matches the model in every cycle (`ingress_unit`), and `pattern_overrange`, `histogram` and `test_source` pass | `make coverage` |
@@ -127,31 +170,34 @@ initial state on fixed seeds.
 | Spectrum order at each channel block | every spectrum reaches each block exactly once and in order | asserted by `kfs_sk_checker` in every top-level run and in `sk_integrator_unit`, with no failure | `make coverage` |
 | Corner cases, 2^10 | tones at DC and N/2, full-scale square wave, armed changes while running, PPS missing or doubled, ring full across several integrations, reset mid-spectrum | `tones_dc_nyquist`, `square_overflow`, `commit_running`, `commit_each`, `commit_m_range`, `pps_missing`, `pps_doubled`, `ring_full`, `ring_full_both` and `reset_mid_spectrum` pass | `make coverage` |
 | Reset, 2^10 | reset alone, in mid-traffic, and an access in the first cycle after it ends | `reset_first_cycle` (accesses in the first cycle after `rst_n` rises and after the internal reset releases), `reset_mid_spectrum`, `halt_reset_running` and the reset probe pass, as do the reset cases of the ingress, PFB, separation, DMA and control unit tests | `make coverage` |
+| Transient search, top level at 2^12 (14 cases) and 2^13 (`search_heaviest_13`, V = 256) | a dispersed pulse found at its trial, width and time, Gaussian noise, the queue past 64 with drops, back-to-back pops, commit, stop and reset in mid-search, a commit from the heaviest load to C = 1 and to a faster S, gains after the curve, a curve with its smallest entry above 0, a restart after a pulse, a curve write right after CHAIN_BUSY falls, every refusal, a curve write while running, the heaviest admitted load | the 15 cases pass: queue entries in order, drop counts, SEARCH_STATUS, interrupts and counters match the model, every filterbank record matches it, and the pulse cases match the NumPy brute force. `kfs_dedisp_checker` asserts the walk deadline, the overlay port and the queue in every run | `make coverage` |
+| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | @@REFERENCE@@ | `make targets` |
+| Transient search, SRAM added | the total at or below 44,000,000 bits with the new arrays in the report | delay curve 65,536 bits (8 fakeram7_256x32) and candidate queue 8,192 bits (2 fakeregfile_64x64), total in the SRAM row | `make synth` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Top-level runs at 2^10, the 84 scenarios of `dv/tests/cases` at that size and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 85 of 85 | `make coverage` |
-| Unit tests and the model's own tests, the other 12 entries of `dv/tests/suite.txt` | all pass | 12 of 12 | `make coverage` |
+| Top-level runs, the 99 scenarios of the suite (84 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 100 of 100 | `make coverage` |
+| Unit tests and the model's own tests, the other 18 entries of `dv/tests/suite.txt` | all pass | 18 of 18 | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
-| Line and branch coverage, 2^10 suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.0% lines, 97.7% branches, cover points all hit but `filterbank_record_aborted` (Known issues), 29 points excluded by 18 rules, each with its reason | `make coverage` |
-| Planted faults, the 36 rows of `dv/mutants/mutants.tsv` (18 control, 18 data) | every one caught, at most two waived as equivalent | 35 of 36 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
-| Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity | every task passes, a bounded one with its depth | 28 of 28 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), and every table answer within its unit's bound. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
-| Wall time of `make ci` | about half an hour | 30 min 29 s for `.ci/run` on a clean clone, beside a layout run and smaller builds (formal beside the rest, ending with them) | `make ci` |
+| Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 97.9% branches, cover points all hit but `filterbank_record_aborted` and `search_walk_near_deadline` (Known issues), 29 points excluded by 20 rules, each with its reason | `make coverage` |
+| Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
+| Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
+| Wall time of `make ci` | about half an hour | 47 min 36 s for `.ci/run` on a clean clone of this tree (2,856 s: lint 39 s, elab 55 s, coverage 1,455 s, mutants 1,305 s, formal beside them), beside layout runs that held 10 to 15 GB and a full-size simulation, so longer than on an idle machine | `make ci` |
 | Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 39 of 39 pieces pass, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
-`make formal` or `make ci` come from the last `make ci` run, on this tree before
-`kfs_separate` was cut into its layout pieces. The cut was proved equivalent
-to the single module it replaced (Separation note, Structure), and its unit
-test and the netlist test of its pieces pass on the new RTL. The one later
-change to it, the macro shape of its banks, applies only to the ASAP7 build
-with stand-in macros, which the suite does not simulate. The
+`make formal` or `make ci` come from the last `.ci/run` on a clean clone of
+this tree, before the last changes to the README and the notes. The
 suite runs once there, inside `make coverage`, and `make test` runs the same
 suite without coverage. The dB and LSB figures of the FFT and twiddle unit
 tests are those given in their notes.
 
-The figures of `make targets`, `make synth` and `make timing` were measured on
-the RTL of this tree. `make targets` took 58 minutes and its largest process
+The figures of `make synth` and `make timing` were measured on the RTL of
+this tree. So was the reference search case of `make targets`
+(`search_reference`, @@SREF_TIME@@). The other `make targets` figures were
+measured on the tree of release 1.0: the search changed `kfs_filterbank`
+(the value tap and the overlay port) and `kfs_ctrl`, which those runs
+cross, and they were not run again (Known issues). On that tree `make targets` took 58 minutes and its largest process
 3.3 GB, before the FFT unit test at 2^17 joined it, which took 464 s when run
 alone beside layout runs. After the integrator's last change, its full-size
 case and target runs (`dv/tb/run_full.sh`) ran again in 34 minutes beside
@@ -205,7 +251,13 @@ Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
 detected and halts the DMA, except for the one case listed below. Every
-layout piece passes sign-off. This is release 1.0.
+layout piece passes sign-off. Release 1.0 is the tree tagged `v1.0`, without
+the transient search.
+
+The transient search was added after release 1.0. It runs at the top level
+against the model at 2^12 and 2^13 and in the reference configuration at
+2^17, and its synthesis, timing, netlist tests, formal proofs and mutant rows
+are in the results above. @@LAYOUT_STATUS@@
 
 ## Known issues
 
@@ -244,8 +296,26 @@ layout piece passes sign-off. This is release 1.0.
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
   interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
-- The mutant table has 36 rows. Its first draw gave 18 of 30 rows in control
+- The transient search: @@LAYOUT_KNOWN@@
+  `kfs_dedisp_boxcar` and `kfs_dedisp_curve` have 633 and 616 lines that are
+  neither blank nor comment, a little over the guide of about 600 for a
+  submodule, and `kfs_dedisp_walk_frame` 573.
+  The top level cannot end a run inside a walk while a port read is in flight,
+  nor before the admission verdict (Transient search note, Tests), so those
+  run-end cases are checked only in the `dedisp_run` unit test. The cover
+  point `search_walk_near_deadline` is not reached at the top level, because
+  the admission formula keeps the heaviest admitted walks further than 64
+  cycles from their deadline. The assertion `a_walk_before_close` checks
+  every deadline of every search case.
+- `full_size`, `full_rate_full_size` and the 2^17 target runs of
+  `make targets` were measured on the tree of release 1.0, before the search
+  changed `kfs_filterbank` and `kfs_ctrl`. With the search off, the
+  top-level suite at 2^10 passes on this tree unchanged, but the full-size
+  runs were not repeated.
+- The mutant table has 48 rows. Its first draw gave 18 of 30 rows in control
   logic, rows may not leave the table, so six data rows were drawn to bring
-  it to half.
+  it to half. The search's 12 rows were drawn on its new lines only, in
+  `rtl/dedisp` and in the lines it added to the filterbank and control
+  (`doc/coverage.rst`, Mutants).
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
