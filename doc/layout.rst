@@ -365,8 +365,9 @@ it, on the shared machine beside other jobs, with ``KFS_PNR_CORES`` at 6 for
 ``kfs_ingress`` and at 2 to 8 for the others, and up to five pieces side by
 side. Cells are standard cells after detailed placement and in the final
 database, slack is in picoseconds, and wall time is the flow alone, without
-the check. Every row passed
-``syn/pnr_check.py``.
+the check. Every row but that of
+``kfs_dedisp_walk_frame`` passed ``syn/pnr_check.py`` (see Transient search
+pieces).
 
 .. list-table::
    :header-rows: 1
@@ -453,14 +454,14 @@ the check. Every row passed
      - 499
      - pass
    * - ``kfs_ctrl:10``
-     - 15,065, 15,285
+     - 16,882, 17,144
      - 0
-     - 420.8
-     - 764.0
-     - 77.1
-     - 36.5
+     - 481.5
+     - 785.3
+     - 82.0
+     - 36.7
      - 0
-     - 1,700
+     - 1,390
      - pass
    * - ``kfs_fft_frame:10``
      - 5,985, 6,135
@@ -684,14 +685,14 @@ the check. Every row passed
      - 5,024
      - pass
    * - ``kfs_filterbank:10``
-     - 33,052, 34,210
+     - 34,736, 36,054
      - 0
-     - 691.8
-     - 1,392.9
-     - 56.6
-     - 7.2
+     - 242.0
+     - 660.1
+     - 49.3
+     - 4.7
      - 0
-     - 5,026
+     - 5,796
      - pass
    * - ``kfs_pfb_memory:10``
      - 20,935, 22,425
@@ -773,6 +774,86 @@ the check. Every row passed
      - 0
      - 6,477
      - pass
+   * - ``kfs_dedisp_curve:14``
+     - 9,127, 9,269
+     - 0
+     - 778.9
+     - 950.8
+     - 60.0
+     - 4.9
+     - 0
+     - 1,248
+     - pass
+   * - ``kfs_dedisp_walk_lane:10``
+     - 2,635, 2,680
+     - 0
+     - 1,153.7
+     - 1,514.7
+     - 92.5
+     - 45.6
+     - 0
+     - 456
+     - pass
+   * - ``kfs_dedisp_port:10``
+     - 7,533, 7,631
+     - 0
+     - 442.7
+     - 711.9
+     - 66.4
+     - 28.9
+     - 0
+     - 5,034
+     - pass
+   * - ``kfs_dedisp_boxcar:10``
+     - 24,329, 24,667
+     - 0
+     - 412.6
+     - 929.3
+     - 59.1
+     - 26.4
+     - 0
+     - 3,415
+     - pass
+   * - ``kfs_dedisp_select:10``
+     - 14,919, 15,029
+     - 0
+     - 657.8
+     - 1,281.2
+     - 61.8
+     - 29.6
+     - 0
+     - 1,427
+     - pass
+   * - ``kfs_dedisp_queue:10``
+     - 5,203, 5,525
+     - 0
+     - 809.8
+     - 937.8
+     - 61.5
+     - 18.3
+     - 0
+     - 1,045
+     - pass
+   * - ``kfs_dedisp_run:10``
+     - 1,366, 1,413
+     - 0
+     - 676.6
+     - 881.8
+     - 89.6
+     - 39.4
+     - 0
+     - 201
+     - pass
+   * - ``kfs_dedisp_walk_frame:10``
+     - 29,877, 30,164
+     - 0
+     - -114.0
+     - 486.2
+     - 92.8
+     - 41.7
+     - 0
+     - 3,650
+     - fail (setup WC)
 
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
@@ -932,6 +1013,30 @@ target and not a constraint. The second attempt passed (row above) in
 6,477 s with three threads, including 19 minutes held before detailed routing
 while a CI run and another layout had the memory, and peaked at 18.7 GB.
 Its worst hold path at BC (+23.4 ps) is again into a bank macro.
+
+Transient search pieces
+-----------------------
+
+The search pieces, and ``kfs_filterbank`` and ``kfs_ctrl`` again because
+the search changed their RTL, were laid out on the RTL of this tree with two
+or three threads each, up to three pieces side by side and beside CI and
+full-size simulation runs, each held before detailed routing until its
+memory fitted. Their wall times include those waits: ``kfs_dedisp_port``
+was held for about an hour behind the low half of the reorder buffer. The
+curve piece ran at 14 on the same RTL of that piece. Detailed routing peaked
+at 11.5 GB for ``kfs_filterbank``, 8.4 GB for ``kfs_dedisp_select``, 7.8 GB
+for ``kfs_dedisp_boxcar``, 5.5 GB for ``kfs_ctrl`` and under 3 GB for the
+others.
+
+``kfs_dedisp_walk_frame:10`` failed its first attempt on setup at the slow
+corner, -114.0 ps, in the recovery check of the asynchronous reset pin of the
+read-modify-write register ``rmw_modify_q``: the release of ``rst_n`` arrives
+there 1,308.6 ps after the clock edge, through the buffer tree that carries the
+input to the piece's 30,000 cells. Every net was routed with no DRC
+violation, setup at BC held (+486.2 ps) and so did hold (+92.8 and +41.7 ps).
+No second attempt has been run. The fix belongs in the design of the piece's
+reset (fewer flops on the asynchronous reset, or a registered copy of the
+release for the walk's datapath registers), not in the constraints.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
 ``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
