@@ -171,7 +171,7 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | Corner cases, 2^10 | tones at DC and N/2, full-scale square wave, armed changes while running, PPS missing or doubled, ring full across several integrations, reset mid-spectrum | `tones_dc_nyquist`, `square_overflow`, `commit_running`, `commit_each`, `commit_m_range`, `pps_missing`, `pps_doubled`, `ring_full`, `ring_full_both` and `reset_mid_spectrum` pass | `make coverage` |
 | Reset, 2^10 | reset alone, in mid-traffic, and an access in the first cycle after it ends | `reset_first_cycle` (accesses in the first cycle after `rst_n` rises and after the internal reset releases), `reset_mid_spectrum`, `halt_reset_running` and the reset probe pass, as do the reset cases of the ingress, PFB, separation, DMA and control unit tests | `make coverage` |
 | Transient search, top level at 2^12 (14 cases) and 2^13 (`search_heaviest_13`, V = 256) | a dispersed pulse found at its trial, width and time, Gaussian noise, the queue past 64 with drops, back-to-back pops, commit, stop and reset in mid-search, a commit from the heaviest load to C = 1 and to a faster S, gains after the curve, a curve with its smallest entry above 0, a restart after a pulse, a curve write right after CHAIN_BUSY falls, every refusal, a curve write while running, the heaviest admitted load | the 15 cases pass: queue entries in order, drop counts, SEARCH_STATUS, interrupts and counters match the model, every filterbank record matches it, and the pulse cases match the NumPy brute force. `kfs_dedisp_checker` asserts the walk deadline, the overlay port and the queue in every run | `make coverage` |
-| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | @@REFERENCE@@ | `make targets` |
+| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | admitted; 850 of 850 ring 1 records and the queue readouts match the model; the model's queue holds 11 entries, the best at trial 37, width 2^3 = 8 and spectrum 603 (the pulse was planted at trial 37, width 8 and output time 300), its series match the NumPy brute force, and the float search finds the pulse at S/N 21.9. The case ran on the RTL of this tree in 2,798 s after a 421 s build, largest process 2.2 GB | `make targets` |
 | Transient search, SRAM added | the total at or below 44,000,000 bits with the new arrays in the report | delay curve 65,536 bits (8 fakeram7_256x32) and candidate queue 8,192 bits (2 fakeregfile_64x64), total in the SRAM row | `make synth` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
@@ -182,7 +182,7 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 47 min 36 s for `.ci/run` on a clean clone of this tree (2,856 s: lint 39 s, elab 55 s, coverage 1,455 s, mutants 1,305 s, formal beside them), beside layout runs that held 10 to 15 GB and a full-size simulation, so longer than on an idle machine | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 39 of 39 pieces pass, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (34,210 cells, setup +691.8/+1,392.9 ps, hold +56.6/+7.2 ps), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (15,285 cells, setup +420.8/+764.0 ps, hold +77.1/+36.5 ps), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing | `make pnr` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 46 of 47 pieces pass on this tree, 39 of 39 in release 1.0, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (36,054 cells, setup +242.0/+660.1 ps, hold +49.3/+4.7 ps, laid out again with the search), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (17,144 cells, setup +481.5/+785.3 ps, hold +82.0/+36.7 ps, laid out again with the search), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing, and seven of the eight search pieces: `kfs_dedisp_curve` at 14 (9,269 cells, setup +778.9/+950.8 ps, hold +60.0/+4.9 ps), `kfs_dedisp_boxcar` (24,667 cells, setup +412.6/+929.3 ps, hold +59.1/+26.4 ps), `kfs_dedisp_select`, `kfs_dedisp_port`, `kfs_dedisp_queue`, `kfs_dedisp_run` and `kfs_dedisp_walk_lane`. `kfs_dedisp_walk_frame` fails setup WC by 114.0 ps (Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
@@ -194,7 +194,7 @@ tests are those given in their notes.
 
 The figures of `make synth` and `make timing` were measured on the RTL of
 this tree. So was the reference search case of `make targets`
-(`search_reference`, @@SREF_TIME@@). The other `make targets` figures were
+(`search_reference`, 421 s to build and 2,798 s to run on its own, beside layout runs). The other `make targets` figures were
 measured on the tree of release 1.0: the search changed `kfs_filterbank`
 (the value tap and the overlay port) and `kfs_ctrl`, which those runs
 cross, and they were not run again (Known issues). On that tree `make targets` took 58 minutes and its largest process
@@ -257,7 +257,7 @@ the transient search.
 The transient search was added after release 1.0. It runs at the top level
 against the model at 2^12 and 2^13 and in the reference configuration at
 2^17, and its synthesis, timing, netlist tests, formal proofs and mutant rows
-are in the results above. @@LAYOUT_STATUS@@
+are in the results above. Its layout pieces pass sign-off but one: `kfs_dedisp_walk_frame` fails setup at the slow corner by 114.0 ps in its reset recovery check (Known issues).
 
 ## Known issues
 
@@ -296,7 +296,19 @@ are in the results above. @@LAYOUT_STATUS@@
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
   interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
-- The transient search: @@LAYOUT_KNOWN@@
+- The transient search: `kfs_dedisp_walk_frame:10` fails layout sign-off
+  on its first attempt: setup at the slow corner is -114.0 ps, in the
+  recovery check of an asynchronous reset pin that the `rst_n` tree reaches
+  1,308.6 ps after the clock (30,164 cells, DRC 0, setup +486.2 ps at BC,
+  hold +92.8/+41.7 ps). The fix is in the piece's reset design and has not
+  been made, so no second attempt has run (`doc/layout.rst`, Transient search
+  pieces). The other seven search pieces and `kfs_filterbank` and `kfs_ctrl`
+  on this tree pass.
+  The netlist test of the search pieces and the filterbank at 13
+  (`NETLIST_DEDISP_PIECES`) passed once on the present search RTL
+  (`search_heaviest_13`, 291 of 291 ring 1 records, and the reset check),
+  before `kfs_ctrl` took its last timing changes. Its cell counts were not
+  kept, and the `kfs_ctrl` netlist entry was not run again on this tree.
   `kfs_dedisp_boxcar` and `kfs_dedisp_curve` have 633 and 616 lines that are
   neither blank nor comment, a little over the guide of about 600 for a
   submodule, and `kfs_dedisp_walk_frame` 573.
