@@ -109,8 +109,8 @@ to 15 GB and a full-size simulation: lint 39 s, elab 55 s, coverage 1,455 s
 (19 of 19 tests, the top-level suite 100 of 100 runs), mutants 1,305 s (47 of
 48 caught and the survivor proved equivalent, see Mutants below) and formal
 beside them, all 36 tasks passing. A rehearsal before it, on the tree before
-``kfs_dedisp_walk`` only wired its frame and lanes had a whole-file exclusion,
-failed coverage on that file alone and passed the rest in 2,084 s. On the tree
+``kfs_dedisp_walk``, which only wires its frame and lanes, had a whole-file
+exclusion, failed coverage on that file alone and passed the rest in 2,084 s. On the tree
 before the search, two runs took 1,829 s and 1,651 s. An earlier run, beside two layout runs that held free memory under 2
 GB, failed on two time limits: the coverage build of the control unit test
 passed its 600 s limit (it takes about 8 minutes on a loaded machine), and the

@@ -858,12 +858,13 @@ pieces).
 Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
 ``kfs_twiddle``, ``kfs_sk_eval`` and ``kfs_fft_lane_index`` come from earlier
-runs on the same RTL of those pieces. ``kfs_ctrl`` and ``kfs_fft_frame`` were
-laid out again after their RTL changed (the START_LOADING refusal of an ARM,
-and the busy output of the FFT). The routed ``kfs_ctrl`` netlist of that run
-passes ``commit_running`` and ``irq_count`` against the model and leaves
-reset with every control output known in Icarus (``syn/netlist_test``,
-Netlist tests note).
+runs on the same RTL of those pieces. ``kfs_fft_frame`` was laid out again
+after its busy output was added. ``kfs_ctrl`` and ``kfs_filterbank`` were laid
+out again after the transient search changed them (see Transient search
+pieces). In release 1.0 the routed ``kfs_ctrl`` netlist passed
+``commit_running`` and ``irq_count`` against the model and left reset with
+every control output known in Icarus (``syn/netlist_test``, Netlist tests
+note). The routed netlist of its present row was not tested.
 
 The lane stages with ``STAGE`` 1 to 6 and ``kfs_rst_sync`` were laid out in the
 latest set of runs, with two threads each and up to four pieces side by
@@ -902,11 +903,11 @@ attempt ``syn/config.mk`` has the pieces that write RAM macros repair hold to
 piece passed with +1.9 ps at BC (row above). It took 5,024 s with four
 threads, including a 20-minute pause for memory, and peaked at 11.1 GB.
 
-``kfs_ctrl`` was laid out again after its RTL changed (the START_LOADING
-refusal of an ARM), and its row is that run. ``kfs_filterbank`` ran with four
-threads beside ``kfs_integrator`` and a CI run, took 5,026 s including a
-20-minute pause for memory, and peaked at 12.0 GB. Its worst hold path at BC
-(+7.2 ps) is, like those of ``kfs_sk_control``, into a RAM macro.
+In release 1.0 ``kfs_filterbank`` ran with four threads beside
+``kfs_integrator`` and a CI run, took 5,026 s including a 20-minute pause for
+memory, and peaked at 12.0 GB. Its worst hold path at BC then (+7.2 ps), and
+in its present row (+4.7 ps), is, like those of ``kfs_sk_control``, into a
+RAM macro.
 
 ``kfs_pfb_memory:10`` failed its first attempt in the final report. Its
 earlier runs had stopped with about 1,100 shorts on M4, where nets to the
@@ -1022,11 +1023,11 @@ the search changed their RTL, were laid out on the RTL of this tree with two
 or three threads each, up to three pieces side by side and beside CI and
 full-size simulation runs, each held before detailed routing until its
 memory fitted. Their wall times include those waits: ``kfs_dedisp_port``
-was held for about an hour behind the low half of the reorder buffer. The
-curve piece ran at 14 on the same RTL of that piece. Detailed routing peaked
-at 11.5 GB for ``kfs_filterbank``, 8.4 GB for ``kfs_dedisp_select``, 7.8 GB
-for ``kfs_dedisp_boxcar``, 5.5 GB for ``kfs_ctrl`` and under 3 GB for the
-others.
+was held for about an hour behind the low half of the reorder buffer. The row
+of ``kfs_dedisp_curve`` at 14 comes from an earlier run on the same RTL of
+that piece. Detailed routing peaked at 12.1 GB for ``kfs_filterbank``, 8.8 GB
+for ``kfs_dedisp_select``, 8.1 GB for ``kfs_dedisp_boxcar``, 5.7 GB for
+``kfs_ctrl`` and at 3.0 GB or less for the others.
 
 ``kfs_dedisp_walk_frame:10`` failed its first attempt on setup at the slow
 corner, -114.0 ps, in the recovery check of the asynchronous reset pin of the

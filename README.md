@@ -251,13 +251,13 @@ Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
 detected and halts the DMA, except for the one case listed below. Every
-layout piece passes sign-off. Release 1.0 is the tree tagged `v1.0`, without
-the transient search.
+layout piece of release 1.0 passes sign-off. Release 1.0 is the tree tagged
+`v1.0`, without the transient search.
 
 The transient search was added after release 1.0. It runs at the top level
 against the model at 2^12 and 2^13 and in the reference configuration at
-2^17, and its synthesis, timing, netlist tests, formal proofs and mutant rows
-are in the results above. Its layout pieces pass sign-off but one: `kfs_dedisp_walk_frame` fails setup at the slow corner by 114.0 ps in its reset recovery check (Known issues).
+2^17, and its synthesis, timing, formal proofs and mutant rows are in the
+results above. Its netlist tests are listed under Known issues. Its layout pieces pass sign-off but one: `kfs_dedisp_walk_frame` fails setup at the slow corner by 114.0 ps in its reset recovery check (Known issues).
 
 ## Known issues
 
