@@ -115,6 +115,21 @@ module kfs_dedisp_walk_frame
     PHASE_FLUSH
   } phase_e;
 
+  // RESET RELEASE
+  // The block reset comes in late in the cycle and then fans out over the
+  // whole frame, which failed the recovery check in layout. The frame's flops
+  // take a copy that is released two cycles later from local flops. The frame
+  // makes no request and takes no start in those cycles.
+  logic frame_rst_n;
+
+  kfs_rst_sync #(
+      .STAGES(2)
+  ) u_rst_release (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(frame_rst_n)
+  );
+
   // RUN CONSTANTS PER C
   logic [  CHANNEL_W:0] channels;
   logic [CHANNEL_W-1:0] value_words;
@@ -170,8 +185,8 @@ module kfs_dedisp_walk_frame
   assign busy = phase_q != PHASE_IDLE && !done;
   assign start_take = start && !busy && !run_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       phase_q <= PHASE_IDLE;
     end else if (run_end) begin
       phase_q <= PHASE_IDLE;
@@ -234,8 +249,8 @@ module kfs_dedisp_walk_frame
     curve_entry = (curve_half_q ^ decreasing) ? word[31:16] : word[15:0];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       curve_issued_q   <= '0;
       curve_claimed_q  <= '0;
       curve_read_q     <= 1'b0;
@@ -305,8 +320,8 @@ module kfs_dedisp_walk_frame
                       && curve_count_q != '0 && value_valid_q[value_use_q];
   assign curve_pop = channel_step && curve_half_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       value_issued_q  <= '0;
       value_claimed_q <= '0;
       value_valid_q   <= '0;
@@ -379,8 +394,8 @@ module kfs_dedisp_walk_frame
   logic s5_last_q;
   logic [7:0] s5_y_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
@@ -444,8 +459,8 @@ module kfs_dedisp_walk_frame
   logic s6_last_q;
   logic [7:0] s6_y_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       s6_valid_q <= 1'b0;
     end else if (run_end) begin
       s6_valid_q <= 1'b0;
@@ -533,8 +548,8 @@ module kfs_dedisp_walk_frame
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       rmw_ready_q  <= '0;
       rmw_claim_q  <= '0;
       rmw_modify_q <= '0;
@@ -579,8 +594,8 @@ module kfs_dedisp_walk_frame
   assign state_request = phase_q == PHASE_WALK && state_issued_q != 5'(TRIAL_LANES);
   assign lanes_ready   = state_loaded_q == 5'(TRIAL_LANES);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       state_issued_q <= '0;
       state_loaded_q <= '0;
     end else if (run_end || start_take) begin
@@ -646,8 +661,8 @@ module kfs_dedisp_walk_frame
   assign state_arrive = port_walk_rdata_valid && arrive_kind == KIND_STATE;
   assign rmw_arrive   = port_walk_rdata_valid && arrive_kind == KIND_RMW;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge frame_rst_n) begin
+    if (!frame_rst_n) begin
       kind_write_q <= '0;
       kind_read_q  <= '0;
     end else if (run_end) begin

@@ -13,7 +13,7 @@ for log2_points in ${SIZES:-10 12 13}; do
   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
     -j "${KFS_TB_BUILD_JOBS:-2}" ${COVERAGE_DIR:+--coverage-line --coverage-user} --Mdir "${work}/obj" \
     --top-module tb_dedisp_walk -GLOG2_POINTS="${log2_points}" \
-    rtl/common/kfs_pkg.sv rtl/dedisp/kfs_dedisp_port.sv rtl/dedisp/kfs_dedisp_walk_frame.sv \
+    rtl/common/kfs_pkg.sv rtl/common/kfs_rst_sync.sv rtl/dedisp/kfs_dedisp_port.sv rtl/dedisp/kfs_dedisp_walk_frame.sv \
     rtl/dedisp/kfs_dedisp_walk_lane.sv rtl/dedisp/kfs_dedisp_walk.sv \
     dv/unit/dedisp/walk/tb_dedisp_walk.sv >"${work}/build.log" 2>&1 \
     || { cat "${work}/build.log"; exit 1; }
