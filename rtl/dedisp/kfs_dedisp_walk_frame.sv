@@ -517,15 +517,39 @@ module kfs_dedisp_walk_frame
     return (pointer == RMW_COUNT_W'(RMW_ENTRIES - 1)) ? '0 : pointer + 1'b1;
   endfunction
 
+  // LANE SELECT
+  // The lowest pending lane wins, and lane 0 stands in when none is pending.
+  // The select is one-hot with an OR tree per bit, because a priority chain
+  // over the 16 lanes missed the cycle from the lanes' flops to the request.
+  logic [TRIAL_LANES-1:0] rmw_pending_below;
+  logic [TRIAL_LANES-1:0] rmw_select;
+  gather_t [TRIAL_LANES-1:0] rmw_offered;
+  logic [TRIAL_LANES-1:0] rmw_column[$bits(gather_t)];
+
+  for (genvar lane = 0; lane < TRIAL_LANES; lane++) begin : g_rmw_below
+    if (lane == 0) begin : g_first
+      assign rmw_pending_below[lane] = 1'b0;
+    end else begin : g_rest
+      assign rmw_pending_below[lane] = |lane_pending_valid[lane-1:0];
+    end
+  end
+
+  assign rmw_lane   = lane_pending_valid & ~rmw_pending_below;
+  assign rmw_select = rmw_lane | TRIAL_LANES'(lane_pending_valid == '0);
+
   always_comb begin
-    rmw_lane = '0;
-    rmw_selected = {lane_pending_address[0], lane_pending_runs[0]};
-    for (int lane = TRIAL_LANES - 1; lane >= 0; lane--) begin
-      if (lane_pending_valid[lane]) begin
-        rmw_lane = TRIAL_LANES'(1) << lane;
-        rmw_selected = {lane_pending_address[lane], lane_pending_runs[lane]};
+    for (int lane = 0; lane < TRIAL_LANES; lane++) begin
+      rmw_offered[lane] = {lane_pending_address[lane], lane_pending_runs[lane]};
+    end
+    for (int field_bit = 0; field_bit < $bits(gather_t); field_bit++) begin
+      for (int lane = 0; lane < TRIAL_LANES; lane++) begin
+        rmw_column[field_bit][lane] = rmw_select[lane] & rmw_offered[lane][field_bit];
       end
     end
+  end
+
+  for (genvar field_bit = 0; field_bit < $bits(gather_t); field_bit++) begin : g_rmw_mux
+    assign rmw_selected[field_bit] = |rmw_column[field_bit];
   end
 
   assign rmw_write_ready = rmw_count_q != '0 && rmw_ready_q[rmw_write_q];
