@@ -70,6 +70,11 @@ endif
 ifeq ($(KFS_TOP),kfs_rst_sync)
 export CORE_UTILIZATION ?= 10
 endif
+# The walk frame has about 3,800 ports for 30,000 cells, and at 40% its die
+# edge had too few pin positions for them.
+ifeq ($(KFS_TOP),kfs_dedisp_walk_frame)
+export CORE_UTILIZATION ?= 36
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
