@@ -156,6 +156,26 @@ module kfs_dedisp_checker
       request && !dedisp_ctrl_searching |->
       dedisp_filterbank_overlay.write && dedisp_filterbank_overlay.address < store_end);
 
+  // A run with the search off or a failed check 1 makes no request, and a
+  // refused run none after its verdict cycle, from which REASON holds the
+  // refusal.
+  logic run_enabled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_enabled_q <= 1'b0;
+    end else if (restart_mark) begin
+      run_enabled_q <= 1'b0;
+    end else if (admit_start) begin
+      run_enabled_q <= 1'b1;
+    end
+  end
+
+  a_no_request_unsearched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request |-> run_enabled_q && value.enable && value.channel_log2 >= 3'd4
+                  && dedisp_ctrl_reason == SEARCH_ADMITTED);
+
   // STATUS
   a_searching_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) dedisp_ctrl_searching |-> run_open_q);

@@ -667,7 +667,8 @@ module kfs_dedisp_curve
     end
   end
 
-  assign verdict = verdict_q;
+  // A run_end mark in the cycle of the pulse abandons the verdict as well.
+  assign verdict = verdict_q & ~admit_abandon;
   assign verdict_reason = verdict_reason_q;
 
   // STATE WRITES

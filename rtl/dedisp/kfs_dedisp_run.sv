@@ -181,8 +181,10 @@ module kfs_dedisp_run
   kfs_search_reason_e reason_q;
   logic               refused_event_q;
   logic               verdict_taken;
+  logic               refusal;
 
   assign verdict_taken = verdict & run_q & ~run_end_mark & ~restart_mark;
+  assign refusal = verdict_taken & (verdict_reason != SEARCH_ADMITTED);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,7 +195,7 @@ module kfs_dedisp_run
       refused_event_q <= 1'b0;
     end else begin
       admit_start_q   <= restart_mark & cfg.search_enable;
-      refused_event_q <= verdict_taken & (verdict_reason != SEARCH_ADMITTED);
+      refused_event_q <= refusal;
       if (restart_mark) begin
         run_q       <= 1'b1;
         searching_q <= 1'b0;
@@ -212,7 +214,9 @@ module kfs_dedisp_run
 
   // Value-store writes run from the end of the old run's beats until a
   // refusal. The port itself checks the filterbank fields and the run marks.
-  assign store_enable = run_q & enable_q & (reason_q == SEARCH_ADMITTED) & beats_open;
+  // A refusal stops them in its own cycle, so that no queued word is
+  // requested after the verdict.
+  assign store_enable = run_q & enable_q & (reason_q == SEARCH_ADMITTED) & ~refusal & beats_open;
 
   assign dedisp_ctrl_searching = searching_q;
   assign dedisp_ctrl_reason = reason_q;
