@@ -873,6 +873,14 @@ word A by the admission, the value store by the arriving record, and word B
 is ignored while the count is 0, so stale RAM contents cannot reach a
 candidate.
 
+The walk frame (``kfs_dedisp_walk_frame``) takes the reset through a local
+``kfs_rst_sync``, so its flops are reset at once but released two cycles
+after the rest of the unit. This keeps the reset fanout of its layout piece
+within the recovery check. The frame misses nothing in those two cycles,
+because a group start needs a restart mark, an admitting verdict and a
+record end first, the port and the curve RAM return data only for the
+frame's own requests, and a run_end mark would find the frame idle anyway.
+
 Checker
 -------
 
