@@ -37,8 +37,10 @@ reference model's own builds RTL and must write coverage data.
 
 Note that Verilator instruments only what it elaborates. A generate branch
 that no tested size selects has no points and is missing from the figures
-rather than counted as uncovered. The unit tests run at LOG2_POINTS 10 to 12
-(the twiddle test at 10 to 17) and the top level at 10.
+rather than counted as uncovered. The unit tests run at LOG2_POINTS 10 to 12,
+except the twiddle test (10 to 17), the DMA throughput runs (14) and the
+search's curve, walk and boxcar tests (up to 13). The top level runs at 10,
+12 and 13.
 
 The script fails when:
 
@@ -67,9 +69,11 @@ top-level testbench is built with Verilator ``-j`` at half the cores
 (``KFS_TB_BUILD_JOBS``), and its scenarios also run on half the cores
 (``KFS_TB_JOBS``). Unit test builds and the four mutant workers keep ``-j 2``.
 
-We measured every step once with ``/usr/bin/time -v`` at ``nice -n 10`` on
-the development machine, while layout runs held its load average at 13 to 17
-on eight cores and 12 to 19 GB of its memory. Wall times are therefore longer
+Before the transient search added its cases and unit tests, we measured
+every step once with ``/usr/bin/time -v`` at ``nice -n 10`` on the
+development machine (the search's 12 mutant rows were timed later), while
+layout runs held its load average at 13 to 17 on eight cores and 12 to 19 GB
+of its memory. Wall times are therefore longer
 than CI will see, and CPU times are the better guide. Peak memory is that of
 the largest single process. The unit test run was paused for 11 minutes
 42 seconds during the ``-j 4`` build, and its wall time leaves the pause out.
@@ -92,10 +96,11 @@ six mutants (ids 35 to 40), two at a time       2 min 49 s   322 s     0.31 GB
 formal jobs one after another                   42 min 22 s  2,835 s   1.9 GB
 ==============================================  ===========  ========  ===========
 
-The whole of ``make ci`` needs about 10,400 s of CPU time: 2,835 for formal,
-1,560 for the top-level suite, 2,055 for the unit tests, about 3,900 for the
-36 mutants (3,600 estimated for the first 30 from the four above and the unit
-tests, 322 measured for the other six) and 45 for lint and elab. The longest
+At that point the whole of ``make ci`` needed about 10,400 s of CPU time:
+2,835 for formal, 1,560 for the top-level suite, 2,055 for the unit tests,
+about 3,900 for the 36 mutants (3,600 estimated for the first 30 from the
+four above and the unit tests, 322 measured for the other six) and 45 for
+lint and elab. The longest
 single chain in the formal jobs is the task ``reach1``, one solver process
 for about 18 minutes. The other targets run in sequence, coverage with four
 tests at a time and the mutants with four workers.
@@ -178,7 +183,9 @@ past the table at power-up.
 Results
 -------
 
-The run of ``make coverage`` in the last ``.ci/run`` gives:
+The per-unit figures below come from a ``.ci/run`` before the transient
+search, so they have no ``dedisp`` row. The totals of the last ``.ci/run``,
+with the search, are in the README's results table.
 
 ==========  ==================  ==================
 Unit        Lines               Branches
@@ -202,11 +209,14 @@ points than before. Without the two generated constant tables
 (``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
 reaches 3197/3210 lines (99.6%) and 1107/1122 branches (98.7%).
 
-Both totals pass the 90% mark, and ``make coverage`` passes. One cover point,
-``filterbank_record_aborted``, is reached only in the filterbank unit test,
-because no top-level stimulus can reach it. It is listed with its reason in
-``dv/coverage/known_missed.txt``, reported as known and not counted as a miss
-(see Cover points below).
+Both totals pass the 90% mark, and ``make coverage`` passes. Two cover
+points are listed with their reasons in ``dv/coverage/known_missed.txt``,
+reported as known and not counted as misses (see Cover points below).
+``filterbank_record_aborted`` is reached only in the filterbank unit test,
+because no top-level stimulus can reach it, and
+``search_walk_near_deadline`` in no top-level case, because the admission
+formula keeps the heaviest admitted walks further than 64 cycles from their
+deadline.
 
 Gaps
 ----
@@ -302,9 +312,14 @@ Cover point                    Condition                                        
 ``publish_after_axi_error``    a record is published after error recovery          243
 =============================  ==================================================  =======
 
-The one missed point, ``filterbank_record_aborted``, is reached in the
+The missed point of this run, ``filterbank_record_aborted``, is reached in the
 filterbank unit test but in no top-level scenario, for the reason given in
 ``dv/coverage/known_missed.txt``.
+
+The transient search added 25 points (``search_*``), which the Transient
+search note lists under Checker. The counts above come from the run before
+them, so the table does not give them. Of these, ``search_walk_near_deadline``
+is the second known miss.
 
 Most hits of ``pfb_coef_answer_at_bound`` come from ``coef_readback``, one
 for each of its coefficient reads while stopped. The filterbank

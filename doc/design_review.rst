@@ -647,7 +647,7 @@ requirements, the plan and the Filterbank and Interface notes.
      - The channels with the trial's smallest delay m_d open the output time,
        and adds into output times below -m_d are skipped.
      - ``search_pulse_offset`` (m_d > 0 for all trials) against the model
-       and the NumPy brute force. ``dedisp_walk`` (m_d > 0, skipped adds).
+       and the NumPy brute force. ``dedisp_walk_unit`` (m_d > 0, skipped adds).
    * - A host that waited for CHAIN_BUSY to fall after a STOP and then wrote
        a new curve changed it under the groups still walking the last
        record, so the candidate pushed at the stop could be false.
@@ -680,20 +680,21 @@ requirements, the plan and the Filterbank and Interface notes.
      - The deadline is the close mark of the following record, and the rate
        budget is 15(S.N/8 - 14).
      - Walk-deadline assertion in every search case. ``search_heaviest`` at
-       S = 1 (7,392 of 7,470 at LOG2_POINTS 12, 15,104 of 15,150 at 13).
+       S = 1 (7,392 of 7,470 at LOG2_POINTS 12) and ``search_heaviest_13``
+       at S = 1 (15,104 of 15,150 at 13).
    * - A boxcar that reads x[t - 2^(W-1)] after the same walk's opening write
        needs one bin more than D_d + 2^(W-1).
      - minor
      - B_d = 8 ceil((D_d - m_d + E_W)/8) with E_W = max(2^(W-1) + 1, 8).
-     - ``dedisp_boxcar`` (W = 8 at the largest D that fits) and
-       ``dedisp_walk`` (the smallest rings).
+     - ``dedisp_boxcar_unit`` (W = 8 at the largest D that fits) and
+       ``dedisp_walk_unit`` (the smallest rings).
    * - Stale history after a restart left a lasting offset in the running
        sums.
      - minor
      - Samples before the run's first output time count as zero. The
        running sums start from 0 and the history term is 0 until the count
        reaches the boxcar's width.
-     - ``search_commit_stale`` and ``dedisp_boxcar`` (zero history before
+     - ``search_commit_stale`` and ``dedisp_boxcar_unit`` (zero history before
        the first output time).
    * - A switching noise diode steps the power of every channel and gave
        about 366 false candidates a second.
@@ -705,7 +706,7 @@ requirements, the plan and the Filterbank and Interface notes.
      - minor
      - The queue is a 64 x 128 ``kfs_ram_1r1w`` array of its own, with the
        head prefetched into flops.
-     - ``search_queue_full`` and ``dedisp_queue`` (pops on consecutive APB
+     - ``search_queue_full`` and ``dedisp_queue_unit`` (pops on consecutive APB
        accesses), and the checker's shadow queue.
 
 Unit note
@@ -743,9 +744,11 @@ twice.
        14,656 of 15,150 at 12, 15,104 of 15,150 and 30,176 of 30,510 at 13),
        and the checker counts the cycles of each walk that are none of a
        channel step, a grant and a filterbank access (at most 32G + 64).
-     - ``search_heaviest`` (the four loads), ``search_refusals`` (a search
-       that fits but fails RATE), the walk-rule assertion and the cover point
-       of a walk that ends within 64 cycles of its deadline.
+     - ``search_heaviest`` and ``search_heaviest_13`` (the four loads),
+       ``search_refusals`` (a search that fits but fails RATE), the walk-rule
+       assertion and the cover point of a walk that ends within 64 cycles of
+       its deadline, which no top-level case reaches (Coverage note, Cover
+       points).
    * - Several run-end cases could not happen at the top level. At S = 1 a
        STOP or commit ends the run after a record close, when the walk has
        ended, and at S = 2 no admitted search at LOG2_POINTS 12 or 13 is
@@ -780,7 +783,7 @@ twice.
        cannot change before its own pop (Interface note, Transient search).
        The torn read is listed in Requests that meet.
      - The APB host of every search case follows the rule, and
-       ``dedisp_queue`` reads an empty queue with a push in the same cycle.
+       ``dedisp_queue_unit`` reads an empty queue with a push in the same cycle.
    * - ``search_pulse_offset`` did not give m_d > 0 for every trial. With
        k_0 = 0 trial 0 has every delay 0, and any trial with
        k_d.u_min < 2^15 rounds m_d to 0.
@@ -795,7 +798,7 @@ twice.
        a word twice was right, and 7 is the minimum.
      - minor
      - Reworded.
-     - ``dedisp_walk`` (ring wraps, the smallest rings at W of 3 or less) and
+     - ``dedisp_walk_unit`` (ring wraps, the smallest rings at W of 3 or less) and
        the assertion that no lane writes one word twice in a time sample.
    * - The note did not say what the walk includes, although the rate proof
        counts the last group's boxcar writes and the selection of P.
@@ -856,4 +859,4 @@ twice.
        n = 2^a - 1 and sigma at n = 2^a, and the early weights are uneven.
      - minor
      - Prose corrected, formulas unchanged.
-     - ``dedisp_boxcar`` (the warm-up edge) against the reference model.
+     - ``dedisp_boxcar_unit`` (the warm-up edge) against the reference model.

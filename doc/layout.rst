@@ -855,7 +855,8 @@ pieces).
      - 3,650
      - fail (setup WC)
 
-Every row is from the RTL and constraint file of this tree. The rows of
+Every row but that of ``kfs_dedisp_walk_frame`` is from the RTL and
+constraint file of this tree (see Transient search pieces). The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
 ``kfs_twiddle``, ``kfs_sk_eval`` and ``kfs_fft_lane_index`` come from earlier
 runs on the same RTL of those pieces. ``kfs_fft_frame`` was laid out again
@@ -1035,9 +1036,11 @@ read-modify-write register ``rmw_modify_q``: the release of ``rst_n`` arrives
 there 1,308.6 ps after the clock edge, through the buffer tree that carries the
 input to the piece's 30,000 cells. Every net was routed with no DRC
 violation, setup at BC held (+486.2 ps) and so did hold (+92.8 and +41.7 ps).
-No second attempt has been run. The fix belongs in the design of the piece's
-reset (fewer flops on the asynchronous reset, or a registered copy of the
-release for the walk's datapath registers), not in the constraints.
+The fix belongs in the design of the piece's reset (fewer flops on the
+asynchronous reset, or a registered copy of the release for the walk's
+datapath registers), not in the constraints. The RTL of this tree releases
+the frame's flops from a two-stage ``kfs_rst_sync`` of its own. That change
+came after the run above, and no second attempt has been run on it.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
 ``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
