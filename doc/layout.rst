@@ -775,14 +775,14 @@ pieces).
      - 6,477
      - pass
    * - ``kfs_dedisp_curve:14``
-     - 9,127, 9,269
+     - 9,150, 9,293
      - 0
-     - 778.9
-     - 950.8
-     - 60.0
-     - 4.9
+     - 764.7
+     - 962.8
+     - 65.2
+     - 1.2
      - 0
-     - 1,248
+     - 306
      - pass
    * - ``kfs_dedisp_walk_lane:10``
      - 2,635, 2,680
@@ -835,28 +835,27 @@ pieces).
      - 1,045
      - pass
    * - ``kfs_dedisp_run:10``
-     - 1,366, 1,413
+     - 1,365, 1,417
      - 0
-     - 676.6
-     - 881.8
-     - 89.6
-     - 39.4
+     - 677.7
+     - 874.0
+     - 88.5
+     - 39.9
      - 0
-     - 201
+     - 1,255
      - pass
    * - ``kfs_dedisp_walk_frame:10``
-     - 29,877, 30,164
+     - 26,380, 26,655
      - 0
-     - -114.0
-     - 486.2
-     - 92.8
-     - 41.7
+     - 32.8
+     - 574.6
+     - 69.3
+     - 30.9
      - 0
-     - 3,650
-     - fail (setup WC)
+     - 2,344
+     - pass (third attempt)
 
-Every row but that of ``kfs_dedisp_walk_frame`` is from the RTL and
-constraint file of this tree (see Transient search pieces). The rows of
+Every row is from the RTL and constraint file of this tree. The rows of
 ``kfs_ingress``, ``kfs_pfb_lane``, ``kfs_dma_axi_write``, ``kfs_fft_cmul``,
 ``kfs_twiddle``, ``kfs_sk_eval`` and ``kfs_fft_lane_index`` come from earlier
 runs on the same RTL of those pieces. ``kfs_fft_frame`` was laid out again
@@ -1036,11 +1035,26 @@ read-modify-write register ``rmw_modify_q``: the release of ``rst_n`` arrives
 there 1,308.6 ps after the clock edge, through the buffer tree that carries the
 input to the piece's 30,000 cells. Every net was routed with no DRC
 violation, setup at BC held (+486.2 ps) and so did hold (+92.8 and +41.7 ps).
-The fix belongs in the design of the piece's reset (fewer flops on the
-asynchronous reset, or a registered copy of the release for the walk's
-datapath registers), not in the constraints. The RTL of this tree releases
-the frame's flops from a two-stage ``kfs_rst_sync`` of its own. That change
-came after the run above, and no second attempt has been run on it.
+The frame's flops now take a reset released from a two-stage
+``kfs_rst_sync`` of its own, so the tree starts from a local flop.
+
+The second attempt met the recovery check (+33.9 ps at the removal check,
++1,812.5 ps into the local synchronizer) but failed setup at the slow corner
+by 8.9 ps on a path through the piece from an input to an output: the
+pending flags of the lanes chose the read-modify-write word through a
+priority chain of 16 multiplexers into the address of the port request
+(30,620 cells placed, 30,893 final, DRC 0, setup +518.3 ps at BC, hold
++67.9/+31.1 ps, 1,650 s with eight threads). The lane is now chosen by a
+one-hot select with an OR tree per bit, the same function in about half the
+logic depth. The smaller piece then had too few pin positions on its die
+edge for its 3,765 ports at 40% (PPL-0024, stopped in pin placement after
+124 s, before any sign-off figure), so ``syn/config.mk`` places it at 36%.
+The third attempt passed (row above) in 2,344 s with eight threads, and
+detailed routing peaked at 10.4 GB.
+
+``kfs_dedisp_run`` and ``kfs_dedisp_curve`` were laid out again after two
+fixes to the run end and the refusal (rows above), with four threads each,
+one after the other beside the walk frame.
 
 Detailed routing sets the memory. ``kfs_sk_control`` needs 11 GB,
 ``kfs_pfb_memory`` 13.6 GB with its wider halos, ``kfs_integrator`` 13.2 GB,
