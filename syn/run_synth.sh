@@ -20,6 +20,7 @@ common_files=(
   rtl/common/kfs_ram_sp.sv
   rtl/common/kfs_ram_1r1w.sv
   rtl/common/kfs_ram_read_mux.sv
+  rtl/common/kfs_rst_sync.sv
 )
 
 # FLOW CALL

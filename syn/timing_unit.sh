@@ -66,7 +66,8 @@ if [ "$rams" = macros ]; then
     macro_libs+=("$lib_dir/$macro.lib")
   done
 fi
-files+=(rtl/common/kfs_ram_sp.sv rtl/common/kfs_ram_1r1w.sv rtl/common/kfs_ram_read_mux.sv)
+files+=(rtl/common/kfs_ram_sp.sv rtl/common/kfs_ram_1r1w.sv rtl/common/kfs_ram_read_mux.sv
+  rtl/common/kfs_rst_sync.sv)
 while read -r line; do
   case "$line" in
     "$unit_dir"/*) files+=("$line") ;;
