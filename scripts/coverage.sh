@@ -50,14 +50,23 @@ verilator_coverage --write-info "${out}/merged.info" "${out}/merged.dat" >/dev/n
 }
 
 # REPORT
-python3 - "${tree}" "${out}/merged.dat" dv/coverage/exclusions.txt dv/tb/kfs_cover.sv \
+# Cover points are named in the top-level cover module and in the cover module
+# of the search run-control unit test, which reaches points the top level cannot
+cover_files=dv/tb/kfs_cover.sv,dv/unit/dedisp/run/tb_dedisp_run_cover.sv
+python3 - "${tree}" "${out}/merged.dat" dv/coverage/exclusions.txt "${cover_files}" \
   "${line_goal}" "${branch_goal}" "${data}" "${rtl_tests}" <<'EOF' | tee "${out}/report.txt"
 import collections
 import os
 import re
 import sys
 
-tree, merged, exclusions_path, cover_path = sys.argv[1:5]
+tree, merged, exclusions_path, cover_list = sys.argv[1:5]
+cover_paths = cover_list.split(",")
+cover_modules = []
+for cover_path in cover_paths:
+    with open(os.path.join(tree, cover_path), encoding="utf-8") as handle:
+        cover_modules += re.findall(r"^module\s+(\w+)", handle.read(), re.M)
+cover_page = re.compile(r"v_user/(%s)(__\w+)?" % "|".join(cover_modules))
 line_goal, branch_goal = float(sys.argv[5]), float(sys.argv[6])
 data_dir, tests = sys.argv[7], sys.argv[8].split()
 errors = []
@@ -86,7 +95,7 @@ with open(merged, encoding="utf-8") as handle:
         count = int(match.group(2))
         kind = fields.get("t")
         # The cover module takes LOG2_POINTS, so Verilator names its page per size
-        if kind == "user" and re.fullmatch(r"v_user/kfs_cover(__\w+)?", fields.get("page", "")):
+        if kind == "user" and cover_page.fullmatch(fields.get("page", "")):
             cover_hits[fields["o"]] += count
             continue
         if kind not in ("line", "branch"):
@@ -245,10 +254,14 @@ print(row("total without generated tables", *written))
 print(f"exclusions: {sum(rule['used'] for rule in rules)} points by {len(rules)} rules")
 
 # COVER POINTS
-with open(os.path.join(tree, cover_path), encoding="utf-8") as handle:
-    named = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
-if not named:
-    errors.append(f"no cover points found in {cover_path}")
+# A point named in both modules is one point, and its hits add up
+named = []
+for cover_path in cover_paths:
+    with open(os.path.join(tree, cover_path), encoding="utf-8") as handle:
+        found = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
+    if not found:
+        errors.append(f"no cover points found in {cover_path}")
+    named += [name for name in found if name not in named]
 # Missed points listed in the known issues, each with its reason, are reported but do not fail
 known_missed = {}
 known_path = os.path.join(tree, "dv/coverage/known_missed.txt")
