@@ -933,8 +933,7 @@ Cover points of the top-level cases:
 * an admitted run with a decreasing curve, one with m_d > 0 for all trials,
   and a ring wrap inside a walk,
 * a read-modify-write with open and add fields in one word,
-* a walk that ends within 64 cycles of its deadline, and a walk stalled by a
-  filterbank access,
+* a walk stalled by a filterbank access,
 * a merge that replaces H, one that adds a worse sample, a push at q = H_c,
   pushes with H_c = 0, a step-4 push in E + 1 and a push in E + 2,
 * a push into a full queue with and without a pop, a pop of an empty queue,
@@ -942,15 +941,26 @@ Cover points of the top-level cases:
 * a curve read during a walk and a curve write refused while running,
 * a run end during a walk (S = 3, see Tests).
 
-Cover points reached only in ``dedisp_run`` (see Tests):
+Cover points reached only in ``dedisp_run`` (see Tests) are named in its own
+cover module, ``tb_dedisp_run_cover``, and ``make coverage`` counts them with
+the others:
 
-* a run end at each offset into the admission, before the verdict and after
-  it,
-* a run end with a port read in flight, and one with a run_end and a restart
-  mark in one cycle while a read is in flight,
-* a broken frame during a walk,
-* value beats of the old run after a restart mark,
-* t_in held at 65,535.
+* a run end in the admission before the verdict
+  (``search_run_end_before_verdict``) and after it with word A writes still
+  to come (``search_run_end_after_verdict``),
+* a run end with a port read in flight (``search_run_end_read_in_flight``),
+  and a run_end and a restart mark in one cycle while a read is in flight
+  (``search_commit_read_in_flight``),
+* a broken frame during a walk (``search_broken_frame_in_walk``),
+* a value beat from a restart mark to 11 cycles after it, which belongs to the
+  old run (``search_old_beats_after_restart``),
+* t_in held at 65,535 (``search_time_sample_held``),
+* a walk that ends within 64 cycles of its deadline
+  (``search_walk_near_deadline``, also named in the top-level cover module),
+  and one that ends in the last cycle allowed (``search_walk_at_deadline``).
+
+A cover point counts a cycle, so "each offset" is the test's own schedule,
+which ends one run at every cycle of the admission and of a walk.
 
 Tests
 -----
@@ -1037,12 +1047,30 @@ Test               What it checks
                    t - 2^(W-1) after the opening write, scores, the warm-up edge and ties
 ``dedisp_queue``   pop and push in one cycle with the queue full and empty, reads of an empty
                    queue, drops, pops on consecutive APB accesses, reset with entries
-``dedisp_run``     ``kfs_dedisp`` with its submodules, the value beats and marks driven
-                   directly: a run_end mark at every offset into the admission and into the
-                   walk, one with a port read in flight, a broken frame, a run_end and a
-                   restart mark in one cycle with a read in flight, a run end before the
-                   verdict, old value beats after a restart mark, a close mark in E, and a
-                   run of more than 65,536 time samples. Requests, pushes, events and
-                   SEARCH_STATUS are checked cycle by cycle against Run end and Admission,
-                   and entries against the reference model
+``dedisp_run``     ``kfs_dedisp`` whole with its checker, the value beats and marks driven
+                   directly: a broken frame and a reset at every cycle from E_r + 1 to past
+                   the word A writes, for an admitted run and for each refusal, and at every
+                   cycle of a walk, run ends at the first cycle with a port read in flight
+                   (commits at a frame boundary, broken frames, resets), a broken frame in
+                   the last spectrum of a record after its first beats, old value beats
+                   after a restart mark (V = 16, and V = 8 with the old ``record_start``),
+                   a close mark in E with the step-4 push in E + 1 and the push in E + 2,
+                   a run of 65,600 time samples, and walks that end 40 cycles before their
+                   deadline and in its last cycle
 =================  ==========================================================================
+
+``dedisp_run`` runs eleven cases, each a schedule of up to 1,500 runs at
+LOG2_POINTS 11 (one at 10). Every kind of run end is also played with a reset
+in its place, and in the first cycle after each reset the testbench writes the
+curve and pops the empty queue. The pushes, the queue entries, drops and
+CANDIDATE_LEVEL come from the reference model, run on the schedule that the
+testbench played. SEARCH_STATUS must follow the Status rules with the verdict
+in the run's first status change, by its bound and not after E, and a refused
+run raises one refusal event, in the verdict cycle or the next. The testbench
+checks every request against Overlay port use and Run end, every value-store
+word against the beats of its record, every word A write against the model's
+layout with its count and pointer for t_in, and every curve answer against its
+bound. Two cases go beyond the filterbank's 2 grants in 32 cycles. To place a
+walk end, they hold the last trial's state writes with the datapath marked
+busy, and the hold is set from the walk end seen in the walk before.
+
