@@ -220,6 +220,17 @@ pieces (``syn/run_synth.sh kfs_separate``, 50 seconds). Its cells went from
 bits and macros. The RTL of the other units did not change, apart from the
 search fields of the shared configuration type, which they do not read.
 
+``kfs_dedisp`` was synthesized once more after the walk frame took a local
+reset release and a one-hot lane select and the run control and curve took
+their fixes of the run end (``KFS_SYNTH_JOBS=1 syn/run_synth.sh kfs_dedisp``,
+355 seconds, largest process 0.7 GB). The synthesis and unit timing scripts
+now pass ``rtl/common/kfs_rst_sync.sv`` with the other common files, because
+the walk frame instantiates it. The unit went from 127,640 cells and
+17,147.6 µm² to 122,343 cells and 16,792.4 µm², with the same bits and
+macros, and its row and the totals below are from this run.
+``kfs_filterbank`` was synthesized again on this tree as well (205 seconds,
+0.7 GB) and gave its row again.
+
 Bits are logical bits as the RTL declares them, and macro bits are the
 nominal capacity of the stand-in macros that hold them. Cells are standard
 cells, every instance of a kept module counted.
@@ -304,10 +315,10 @@ cells, every instance of a kept module counted.
      - 73,728
      - 73,728
      - 8 fakeram7_256x32, 2 fakeregfile_64x64
-     - 127,640
-     - 17,147.6
+     - 122,343
+     - 16,792.4
      - 3,210.5
-     - 1,270
+     - 355
    * - ``kfs_dma``
      - 786,432
      - 786,432
@@ -328,10 +339,10 @@ cells, every instance of a kept module counted.
      - 43,888,768
      - 44,438,272
      - 6,104 macros
-     - 1,699,402
-     - 230,824.2
+     - 1,694,105
+     - 230,469.0
      - 1,859,489.8
-     - 4,155
+     - 3,240
 
 Logical bits come from the elaborated hierarchy of every unit. Beside the
 synthesis of ``kfs_dedisp`` and ``kfs_ctrl`` we elaborated the other nine

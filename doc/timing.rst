@@ -160,6 +160,16 @@ of ``kfs_ctrl`` went into ``kfs_ctrl_pps`` and the run control of
 ``kfs_dedisp`` into ``kfs_dedisp_run`` (19 and 143 seconds, 0.3 and 0.7 GB
 peak, beside layout runs). Their rows are from these last runs.
 
+``kfs_dedisp`` ran once more on the RTL of this tree (``syn/timing_unit.sh
+kfs_dedisp``, 850 seconds beside a CI run, 0.7 GB peak), after the walk frame
+took a local reset release and a one-hot lane select and the run control and
+curve took their fixes of the run end. ``syn/timing_unit.sh`` now passes
+``rtl/common/kfs_rst_sync.sv`` with the other common files. The worst path is
+now the one from the value input through the run end to the overlay request,
+with 174.0 ps, and the boxcar running sums no longer set the unit's slack.
+The local reset release leaves the recovery checks of the walk frame
+1,918.2 ps.
+
 ==================  =======  ======  =======  =======  ==================================================================================
 Unit                Cells    Slack   Input    Output   Worst path
 ==================  =======  ======  =======  =======  ==================================================================================
@@ -169,7 +179,7 @@ Unit                Cells    Slack   Input    Output   Worst path
 ``kfs_ctrl``        12,144   218.3   218.3    218.3    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
 ``kfs_twiddle``     5,732    555.7   839.1    1,194.6  inside the coarse-fine product
 ``kfs_filterbank``  60,260   2.8     2.8      2.8      ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
-``kfs_dedisp``      102,750  64.5    169.5    169.5    ``u_boxcar.ret_tag_s0`` to the running sums ``u_boxcar.slot_running_q``
+``kfs_dedisp``      103,157  174.0   174.0    174.0    ``filterbank_dedisp_value`` through the run end to the overlay request
 ``kfs_pfb``         96,282   665.4   859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
 ``kfs_separate``    33,891   409.4   409.4    1,174.3  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8   883.8    1,188.8  stage 1 registers to one partial product of stage 2
@@ -180,11 +190,11 @@ Unit                Cells    Slack   Input    Output   Worst path
 Every unit meets the margin. The filterbank's worst path now runs from its
 frame input to the grant of the overlay port and leaves 2.8 ps. Its worst
 path between registers is still ``r3_ctx`` to ``u_pack.s1_low``, with
-317.8 ps. The next smallest slack is that of ``kfs_dedisp``, in the boxcar
-running sums, and then that of ``kfs_stokes``, in its stage 2 partial
-products. The overlay request of ``kfs_dedisp`` leaves 268.3 ps from a
-register (``u_run.channel_log2_q`` through the value address) and 169.5 ps
-from the value input through the run end. In ``kfs_ctrl`` the path from the
+317.8 ps. The next smallest slacks are those of ``kfs_stokes``, in its
+stage 2 partial products, and ``kfs_dma``. The overlay request of
+``kfs_dedisp`` leaves 244.2 ps from a register and 174.0 ps from the value
+input through the run end (268.3 and 169.5 ps before the last changes to the
+search). In ``kfs_ctrl`` the path from the
 PPS window check through the count select leaves 482.9 ps at
 ``ctrl_ingress_pps_count`` and 433.1 ps at ``apb_prdata``.
 
@@ -378,7 +388,10 @@ registered. The start pulse and the PPS count to the ingress have 1,226.6
 and 1,226.9 ps, against 665.2 and 647.1 ps before the changes to
 ``kfs_ctrl``. The filterbank's links to the DMA have 1,038.6 ps or more. The
 seven bounds are taken from runs before the search, on RTL that the search
-did not change.
+did not change. The check was not repeated after the last changes to
+``kfs_dedisp``, because with the other units entered by ``--bound`` the
+script recurses without end on the loops between units, and the other units
+were not timed again.
 
 Not measured
 ------------
