@@ -1074,3 +1074,20 @@ bound. Two cases go beyond the filterbank's 2 grants in 32 cycles. To place a
 walk end, they hold the last trial's state writes with the datapath marked
 busy, and the hold is set from the walk end seen in the walk before.
 
+We checked that ``dedisp_run`` fails on two deliberate test bugs, each
+applied to a copy of the tree and never to the product. In the first, the
+port keeps delivering the reads in flight when a restart mark meets them:
+``read_in_flight`` fails on ``a_walk_idle_cycles``. In the second, the walk
+frame leaves its walking phase one cycle late at a run end. ``dedisp_run``
+passes on it, because after a broken frame the closed port hides the extra
+cycle, and none of its commits falls in the walking phase (its commits come
+at frame boundaries, and at LOG2_POINTS 11 only walks with every delay 0 fit
+the buffer and span a frame). ``search_commit`` at the top level fails on it,
+with ``a_no_request_before_old_writes_end`` in E + 2.
+
+With the two fixes of the refusal and the verdict (Design review note, the
+last two rows of the transient search) undone on a copy,
+``admission_end`` fails on ``a_verdict_in_run``. With only the refusal's
+value-store fix undone, ``dedisp_run`` passes, and only
+``a_no_request_unsearched`` in a bench that was not kept found the fault.
+

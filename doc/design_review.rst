@@ -630,7 +630,7 @@ requirements, the plan and the Filterbank and Interface notes.
        it pushes the held candidate in E + 2, inside the filterbank's busy
        time.
      - ``search_channel_change``, ``search_rate_change``, ``search_commit``,
-       ``search_stop`` and ``dedisp_run``. Checker assertions on grants (none
+       ``search_stop`` and ``dedisp_run_unit``. Checker assertions on grants (none
        in a cycle E or while C < 16) and on requests around the run end.
    * - With the curve loaded for 4,096 channels, a commit to C = 32 checked
        only the first half of the curve and admitted the search, and a pulse
@@ -757,10 +757,10 @@ twice.
      - minor
      - Tests states the condition. ``search_commit`` and ``search_stop``
        also run at LOG2_POINTS 12 with S = 3 and N_DM = 64, where every walk
-       takes at least 512 channel steps. A new unit test, ``dedisp_run``,
+       takes at least 512 channel steps. A new unit test, ``dedisp_run_unit``,
        drives the value marks directly for the other cases, and the cover
        points name the test that reaches them.
-     - ``search_commit``, ``search_stop`` and ``dedisp_run``.
+     - ``search_commit``, ``search_stop`` and ``dedisp_run_unit``.
    * - At a commit the record that closes in E - 1 sends value beats up to
        E + 12, after the new run's restart mark in E + 1. Taken as record 0
        of the new run, they would fill slot 0 with old values and give F_0
@@ -772,7 +772,7 @@ twice.
        that. Earlier beats are ignored.
      - Checker assertion on value-store writes and F_0 after a restart
        mark. ``search_commit`` (the new run's spectrum numbers against the
-       model), ``search_commit_stale`` and ``dedisp_run``.
+       model), ``search_commit_stale`` and ``dedisp_run_unit``.
    * - A host read CANDIDATE_DATA0 from an empty queue, a push landed before
        its next read, and CANDIDATE_DATA1 to 3 returned the new entry, which
        the CANDIDATE_DATA3 read popped. Word 0 was lost with no count or
@@ -814,7 +814,7 @@ twice.
        old run's candidate is kept through the restart mark and pushed in
        E + 2, while the new run loads its settings and starts its admission
        in E + 1 (Run end, Overlay port use).
-     - Request assertion. ``dedisp_run`` (both marks in one cycle with a read
+     - Request assertion. ``dedisp_run_unit`` (both marks in one cycle with a read
        in flight) and ``search_commit``.
    * - A close mark in E, which comes with every STOP or commit at S = 1, was
        not said to be merged.
@@ -830,7 +830,7 @@ twice.
      - minor
      - The admission is abandoned without an event, and SEARCH_STATUS reads
        0 until the next run's verdict.
-     - Status assertion and ``dedisp_run`` (run ends at every offset into
+     - Status assertion and ``dedisp_run_unit`` (run ends at every offset into
        the admission).
    * - After a run ended, "both fields hold" conflicted with SEARCHING
        ending at the run_end mark.
@@ -845,7 +845,7 @@ twice.
      - minor
      - t_in has 16 bits and saturates at 65,535. The skip and completion
        tests compare it with values of at most 4,095, so they stay right.
-     - The t_in assertion and ``dedisp_run`` (a run of more than 65,536
+     - The t_in assertion and ``dedisp_run_unit`` (a run of more than 65,536
        time samples).
    * - "Whenever check 1 passes" read as if the value store were written
        with ``search_enable`` = 0.
@@ -860,3 +860,39 @@ twice.
      - minor
      - Prose corrected, formulas unchanged.
      - ``dedisp_boxcar_unit`` (the warm-up edge) against the reference model.
+
+Run end in the RTL
+~~~~~~~~~~~~~~~~~~
+
+A reading of the search's RTL against the Run end and Admission sections of
+the Transient search note, cycle by cycle, with a bench of ``kfs_dedisp`` that
+drove the marks directly, found two faults. Both are fixed in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - A refusal whose verdict comes in the cycle in which a value beat
+       completes a value-store word (LOG2_POINTS 12, C = 16, S = 1,
+       SEARCH_CURVE_COUNT not V, verdict CHANNELS in E_r + 139). The port
+       empties its store queue only after a cycle without store writes
+       enabled, so the refused run wrote the word in the cycle after its
+       verdict (21 of 48 such runs).
+     - serious
+     - The refusal stops value-store writes in its own cycle.
+     - ``a_no_request_unsearched`` (no request in a run with the search off,
+       check 1 failed, or after a refusal) in every run. No case of the
+       suite puts a word's last beat in the verdict cycle, so only the bench
+       above met it (Transient search note, Tests).
+   * - A run_end mark in the cycle of the admission's verdict pulse. The
+       curve's verdict output stayed high in that cycle, against the rule
+       that no verdict comes in a run_end mark's cycle. Status and events
+       were right, because the run control ignores that verdict.
+     - minor
+     - The verdict output is gated by the abandon of the admission.
+     - ``a_verdict_in_run``, and ``dedisp_run_unit`` (``admission_end``
+       fails on it with the fix undone on a copy).
