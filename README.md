@@ -105,15 +105,15 @@ runs the same suite without coverage, for use during development.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17, and Verible formatting of every SystemVerilog file under `rtl/` and `dv/` |
 | `make elab` | Yosys reads the design at 10 and 17 and fails on a latch, loop, undriven or multiply driven net |
-| `make coverage` | every test of `dv/tests/suite.txt` (the model's own tests, each unit test, and the top-level suite at 2^10), built with Verilator coverage, then the merged figures, exclusions and cover points |
-| `make formal` | the SymbiYosys jobs in `formal/` (shadow-register commit, DMA outstanding writes and record atomicity for each ring and both together, table answers within their bound) |
+| `make coverage` | every test of `dv/tests/suite.txt` (the model's own tests, each unit test, and the top-level suite at 2^10, 2^12 and 2^13), built with Verilator coverage, then the merged figures, exclusions and cover points |
+| `make formal` | the SymbiYosys jobs in `formal/` (shadow-register commit, DMA outstanding writes and record atomicity for each ring and both together, table answers within their bound, the search's overlay port and candidate queue) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against the tests named in it, and the eqy proof of each waived row (`dv/mutants/*.eqy`) |
 
 Other targets run outside CI because they take long.
 
 | Target | What it runs |
 |---|---|
-| `make targets` | the full-size end-to-end case at 2^17, the target measurements on the RTL, full rate included, and the FFT unit test at 2^17 (about an hour) |
+| `make targets` | the full-size end-to-end case and the reference search case (`search_reference`) at 2^17, the target measurements on the RTL, full rate included, and the FFT unit test at 2^17 (about an hour) |
 | `make model` | the target measurements on the reference model at 2^17, with the X-only leakage per channel |
 | `make synth` | full-size synthesis per unit with the ASAP7 stand-in macros, hierarchy kept and identical modules mapped once, SRAM bits, cells and cell area (about 1.5 hours) |
 | `make timing` | post-synthesis static timing of every unit at full size, slow corner, 20% margin, then the budget check of every path between units |
@@ -150,9 +150,9 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | X-only white noise 20 LSB rms, total Y power over total X power at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone at 0.1 fs, Y over X in the tone channel, reference model, 2^17 | 80 dB down | 86.9 dB | `make model` |
 | On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,888,768 bits, 111,232 below the limit, held in stand-in macros of 44,438,272 bits (the transient search adds 73,728) | `make synth` |
-| Standard cells and cell area at full size, per unit | reported | 1,699,402 cells and 230,824.2 µm² in all (macros 1,859,489.8 µm²), 127,640 cells of them in `kfs_dedisp` | `make synth` |
-| Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +2.8 ps (`kfs_filterbank`, frame input to the overlay grant) to +665.4 ps, every unit, `kfs_dedisp` +64.5 ps | `make timing` |
-| Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added (`doc/timing.rst`) | `make timing` |
+| Standard cells and cell area at full size, per unit | reported | 1,694,105 cells and 230,469.0 µm² in all (macros 1,859,489.8 µm²), 122,343 cells of them in `kfs_dedisp` | `make synth` |
+| Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +2.8 ps (`kfs_filterbank`, frame input to the overlay grant) to +665.4 ps, every unit, `kfs_dedisp` +174.0 ps (value input through the run end to the overlay request) | `make timing` |
+| Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added, and not repeated after the last changes to `kfs_dedisp` (Known issues, `doc/timing.rst`) | `make timing` |
 | Ports of `kfs_top`, 2^10 | two 64-bit sample lanes with valid, APB4 32-bit, AXI4 128-bit master, PPS, noise-diode output, interrupt | driven and checked by the ADC, APB host, AXI4 slave and PPS models in every top-level run | `make coverage` |
 | Output congestion, 2^10 | no stall, whole records dropped and counted, none corrupted | `ring_full`, `ring_full_both`, `fifo_overflow` and `stop_restart` pass, with the drop counts of headers and counters as the model gives them | `make coverage` |
 | Sample ingress, 2^10 and 2^12 | alignment-pattern check, overrange counters, 256-bin histogram per polarization, tone-plus-noise test source | every output matches the model in every cycle (`ingress_unit`), and `pattern_overrange`, `histogram` and `test_source` pass | `make coverage` |
@@ -171,19 +171,19 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | Corner cases, 2^10 | tones at DC and N/2, full-scale square wave, armed changes while running, PPS missing or doubled, ring full across several integrations, reset mid-spectrum | `tones_dc_nyquist`, `square_overflow`, `commit_running`, `commit_each`, `commit_m_range`, `pps_missing`, `pps_doubled`, `ring_full`, `ring_full_both` and `reset_mid_spectrum` pass | `make coverage` |
 | Reset, 2^10 | reset alone, in mid-traffic, and an access in the first cycle after it ends | `reset_first_cycle` (accesses in the first cycle after `rst_n` rises and after the internal reset releases), `reset_mid_spectrum`, `halt_reset_running` and the reset probe pass, as do the reset cases of the ingress, PFB, separation, DMA and control unit tests | `make coverage` |
 | Transient search, top level at 2^12 (14 cases) and 2^13 (`search_heaviest_13`, V = 256) | a dispersed pulse found at its trial, width and time, Gaussian noise, the queue past 64 with drops, back-to-back pops, commit, stop and reset in mid-search, a commit from the heaviest load to C = 1 and to a faster S, gains after the curve, a curve with its smallest entry above 0, a restart after a pulse, a curve write right after CHAIN_BUSY falls, every refusal, a curve write while running, the heaviest admitted load | the 15 cases pass: queue entries in order, drop counts, SEARCH_STATUS, interrupts and counters match the model, every filterbank record matches it, and the pulse cases match the NumPy brute force. `kfs_dedisp_checker` asserts the walk deadline, the overlay port and the queue in every run | `make coverage` |
-| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | admitted; 850 of 850 ring 1 records and the queue readouts match the model; the model's queue holds 11 entries, the best at trial 37, width 2^3 = 8 and spectrum 603 (the pulse was planted at trial 37, width 8 and output time 300), its series match the NumPy brute force, and the float search finds the pulse at S/N 21.9. The case ran on the RTL of this tree in 2,798 s after a 421 s build, largest process 2.2 GB | `make targets` |
+| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | admitted; 850 of 850 ring 1 records and the queue readouts match the model; the model's queue holds 11 entries, the best at trial 37, width 2^3 = 8 and spectrum 603 (the pulse was planted at trial 37, width 8 and output time 300), its series match the NumPy brute force, and the float search finds the pulse at S/N 21.9. The case ran in `make targets` on the RTL with the walk frame's local reset release, before the last three changes to the search (Known issues), largest process 2.2 GB | `make targets` |
 | Transient search, SRAM added | the total at or below 44,000,000 bits with the new arrays in the report | delay curve 65,536 bits (8 fakeram7_256x32) and candidate queue 8,192 bits (2 fakeregfile_64x64), total in the SRAM row | `make synth` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Top-level runs, the 99 scenarios of the suite (84 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 100 of 100 | `make coverage` |
-| Unit tests and the model's own tests, the other 18 entries of `dv/tests/suite.txt` | all pass | 18 of 18 | `make coverage` |
+| Unit tests and the model's own tests, the other 19 entries of `dv/tests/suite.txt` | all pass | 19 of 19, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, 65,600 time samples, walks at their deadline) | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
 | Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 97.9% branches, cover points all hit but `filterbank_record_aborted` and `search_walk_near_deadline` (Known issues), 29 points excluded by 20 rules, each with its reason | `make coverage` |
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 47 min 36 s for `.ci/run` on a clean clone of this tree (2,856 s: lint 39 s, elab 55 s, coverage 1,455 s, mutants 1,305 s, formal beside them), beside layout runs that held 10 to 15 GB and a full-size simulation, so longer than on an idle machine | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 46 of 47 pieces pass on this tree, 39 of 39 in release 1.0, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (36,054 cells, setup +242.0/+660.1 ps, hold +49.3/+4.7 ps, laid out again with the search), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (17,144 cells, setup +481.5/+785.3 ps, hold +82.0/+36.7 ps, laid out again with the search), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing, and seven of the eight search pieces: `kfs_dedisp_curve` at 14 (9,269 cells, setup +778.9/+950.8 ps, hold +60.0/+4.9 ps), `kfs_dedisp_boxcar` (24,667 cells, setup +412.6/+929.3 ps, hold +59.1/+26.4 ps), `kfs_dedisp_select`, `kfs_dedisp_port`, `kfs_dedisp_queue`, `kfs_dedisp_run` and `kfs_dedisp_walk_lane`. `kfs_dedisp_walk_frame` fails setup WC by 114.0 ps (Known issues) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), and `kfs_ctrl` (synthesized and routed), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 47 of 47 pieces pass on this tree, 39 of 39 in release 1.0, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (36,054 cells, setup +242.0/+660.1 ps, hold +49.3/+4.7 ps, laid out again with the search), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (17,144 cells, setup +481.5/+785.3 ps, hold +82.0/+36.7 ps, laid out again with the search), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing, and the eight search pieces: `kfs_dedisp_walk_frame` (26,655 cells, setup +32.8/+574.6 ps, hold +69.3/+30.9 ps, third attempt), `kfs_dedisp_curve` at 14 (9,293 cells, setup +764.7/+962.8 ps, hold +65.2/+1.2 ps), `kfs_dedisp_boxcar` (24,667 cells, setup +412.6/+929.3 ps, hold +59.1/+26.4 ps), `kfs_dedisp_select`, `kfs_dedisp_port`, `kfs_dedisp_queue`, `kfs_dedisp_run` and `kfs_dedisp_walk_lane` | `make pnr` |
+| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the last `.ci/run` on a clean clone of
@@ -193,15 +193,14 @@ suite without coverage. The dB and LSB figures of the FFT and twiddle unit
 tests are those given in their notes.
 
 The figures of `make synth` and `make timing` were measured on the RTL of
-this tree. So was the reference search case of `make targets`
-(`search_reference`, 421 s to build and 2,798 s to run on its own, beside layout runs). The other `make targets` figures were
-measured on the tree of release 1.0: the search changed `kfs_filterbank`
-(the value tap and the overlay port) and `kfs_ctrl`, which those runs
-cross, and they were not run again (Known issues). On that tree `make targets` took 58 minutes and its largest process
-3.3 GB, before the FFT unit test at 2^17 joined it, which took 464 s when run
-alone beside layout runs. After the integrator's last change, its full-size
-case and target runs (`dv/tb/run_full.sh`) ran again in 34 minutes beside
-layout and CI runs and gave the same figures. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
+this tree. The `make targets` figures (`full_size`, `search_reference`, the
+target measurements with `full_rate_full_size`, and the FFT unit test at
+2^17) were measured with the transient search in the tree, on the RTL with
+the walk frame's local reset release and before its last three changes
+(Known issues). That run took 39 minutes with its largest process at 2.2 GB,
+and its target measurements stopped because SciPy was not installed on the
+machine, so they ran again on their own once it was (23 minutes, 1.5 GB).
+Every figure came out as on the tree of release 1.0. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
 and `kfs_separate` were synthesized and timed again after their busy outputs
 were added, and `kfs_integrator` after its lost-record mark and `kfs_separate` after its cut
 into layout pieces, as the notes on
@@ -257,7 +256,10 @@ layout piece of release 1.0 passes sign-off. Release 1.0 is the tree tagged
 The transient search was added after release 1.0. It runs at the top level
 against the model at 2^12 and 2^13 and in the reference configuration at
 2^17, and its synthesis, timing, formal proofs and mutant rows are in the
-results above. Its netlist tests are listed under Known issues. Its layout pieces pass sign-off but one: `kfs_dedisp_walk_frame` fails setup at the slow corner by 114.0 ps in its reset recovery check (Known issues).
+results above. Its eight layout pieces pass sign-off, and its pieces with
+`kfs_filterbank` pass their netlist test at 13. Its run control has a unit
+test of its own, `dedisp_run_unit`, for the run ends that the top level
+cannot reach.
 
 ## Known issues
 
@@ -296,34 +298,30 @@ results above. Its netlist tests are listed under Known issues. Its layout piece
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
   interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
-- The transient search: `kfs_dedisp_walk_frame:10` fails layout sign-off
-  on its first attempt: setup at the slow corner is -114.0 ps, in the
-  recovery check of an asynchronous reset pin that the `rst_n` tree reaches
-  1,308.6 ps after the clock (30,164 cells, DRC 0, setup +486.2 ps at BC,
-  hold +92.8/+41.7 ps). The fix is in the piece's reset design and has not
-  been made, so no second attempt has run (`doc/layout.rst`, Transient search
-  pieces). The other seven search pieces and `kfs_filterbank` and `kfs_ctrl`
-  on this tree pass.
-  The netlist test of the search pieces and the filterbank at 13
-  (`NETLIST_DEDISP_PIECES`) passed once on the present search RTL
-  (`search_heaviest_13`, 291 of 291 ring 1 records, and the reset check),
-  before `kfs_ctrl` took its last timing changes. Its cell counts were not
-  kept, and the `kfs_ctrl` netlist entry was not run again on this tree.
-  `kfs_dedisp_boxcar` and `kfs_dedisp_curve` have 633 and 616 lines that are
-  neither blank nor comment, a little over the guide of about 600 for a
-  submodule, and `kfs_dedisp_walk_frame` 573.
-  The top level cannot end a run inside a walk while a port read is in flight,
-  nor before the admission verdict (Transient search note, Tests), so those
-  run-end cases are checked only in the `dedisp_run` unit test. The cover
-  point `search_walk_near_deadline` is not reached at the top level, because
-  the admission formula keeps the heaviest admitted walks further than 64
-  cycles from their deadline. The assertion `a_walk_before_close` checks
-  every deadline of every search case.
-- `full_size`, `full_rate_full_size` and the 2^17 target runs of
-  `make targets` were measured on the tree of release 1.0, before the search
-  changed `kfs_filterbank` and `kfs_ctrl`. With the search off, the
-  top-level suite at 2^10 passes on this tree unchanged, but the full-size
-  runs were not repeated.
+- The transient search: `make targets` ran on the RTL with the walk frame's
+  local reset release, before three later changes to the search (the
+  walk frame's one-hot lane select, which keeps its function, and the two
+  run-end fixes of the Design review note, which touch only refused runs and a
+  run end in the verdict cycle). Synthesis, timing, layout and the netlist
+  test ran after them. The check of paths between units was not repeated
+  after them: `syn/timing_links.py --bound` cannot follow the loops between
+  units when other units enter as bounds, and only `kfs_dedisp` was timed
+  again. Its overlay request output went from 268.3 to 244.2 ps of slack, so
+  the worst link margin (263.6 ps on that request) would fall by about 24 ps
+  if nothing else moved. The netlist test of the search runs at 13, not at
+  the sizes of its layout pieces, and its build leaves out the checkers of
+  the search and the filterbank. The routed `kfs_ctrl` netlist of this tree
+  was not tested. `kfs_dedisp_boxcar` and `kfs_dedisp_curve` have 633 and
+  616 lines that are neither blank nor comment, a little over the guide of
+  about 600 for a submodule.
+- `dedisp_run_unit` passes on a deliberate test bug (on a copy) that leaves
+  the walk one cycle late at a run end. After a broken frame or a STOP the
+  closed port hides the extra cycle, and none of the test's commits falls
+  in the walking phase, because at its size walks that span a frame
+  boundary fit the buffer only with every delay 0. The top-level
+  `search_commit` fails on that bug. `dedisp_run_unit` also passes with the
+  refusal's value-store fix undone, a fault that only a bench that was not
+  kept reached (Transient search note, Tests).
 - The mutant table has 48 rows. Its first draw gave 18 of 30 rows in control
   logic, rows may not leave the table, so six data rows were drawn to bring
   it to half. The search's 12 rows were drawn on its new lines only, in
