@@ -257,6 +257,23 @@ def case_read_in_flight(case):
     final_run(case, set64, **R64)
 
 
+def case_walk_commit_12(case):
+    """Commits at frame boundaries inside walks. At LOG2_POINTS 12 with S = 3,
+    C = 16 (V = 128) and four groups with every delay 0, each walk takes more
+    than 512 channel steps, so the boundary after the next record's first
+    spectrum falls inside it."""
+    set128 = case.curve(ramp(128))
+    fields = dict(c=4, time_sum=3, search_groups=4, search_widths=1, search_shift=1,
+                  search_hold=255, search_k0=0, search_dk=0, search_threshold=0x0300)
+    span = 3 * case.frame
+    for index in range(24):
+        t = 4 + index % 3
+        case.add(set128, end_kind=END_COMMIT, end_offset=t * span + case.frame,
+                 records=t + 2, gap=40 if index == 0 else 0, pulses=[(3, 0)],
+                 access_percent=case.random.choice((0, 3, 6)), **fields)
+    case.add(set128, end_offset=8 * span, records=9, gap=0, pulses=[(3, 0)], **fields)
+
+
 def case_broken_walk(case):
     """Broken frames in the last spectrum of record t + 1 during walk t, after the
     record's first beats have left, so the filterbank aborts the record. The walk
@@ -405,6 +422,7 @@ CASES = {
     'deadline': (11, case_deadline),
     'long_run': (11, case_long_run),
     'old_beats_10': (10, case_old_beats_10),
+    'walk_commit_12': (12, case_walk_commit_12),
 }
 
 
@@ -730,6 +748,11 @@ def require_read_in_flight(checker):
              '%s with a read in flight' % text)
 
 
+def require_walk_commit(checker):
+    need(checker, sum(1 for m in marks_of(checker, END_COMMIT) if m['active']), 16,
+         'commit inside a walk')
+
+
 def require_broken_walk(checker):
     need(checker, len(checker.dump.aborts), 4, 'record aborts after a broken frame in a walk')
     need(checker, sum(1 for m in marks_of(checker, END_BROKEN) if m['active']), 4,
@@ -789,6 +812,7 @@ REQUIREMENTS = {
     'close_in_end': require_close_in_end,
     'deadline': require_deadline,
     'long_run': require_long_run,
+    'walk_commit_12': require_walk_commit,
 }
 
 
