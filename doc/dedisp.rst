@@ -1054,13 +1054,14 @@ Test               What it checks
                    (commits at a frame boundary, broken frames, resets), a broken frame in
                    the last spectrum of a record after its first beats, old value beats
                    after a restart mark (V = 16, and V = 8 with the old ``record_start``),
-                   a close mark in E with the step-4 push in E + 1 and the push in E + 2,
+                   commits in the walking phase, a close mark in E with the step-4 push
+                   in E + 1 and the push in E + 2,
                    a run of 65,600 time samples, and walks that end 40 cycles before their
                    deadline and in its last cycle
 =================  ==========================================================================
 
-``dedisp_run`` runs eleven cases, each a schedule of up to 1,500 runs at
-LOG2_POINTS 11 (one at 10). Every kind of run end is also played with a reset
+``dedisp_run`` runs twelve cases, each a schedule of up to 1,500 runs at
+LOG2_POINTS 11 (one at 10 and one at 12). Every kind of run end is also played with a reset
 in its place, and in the first cycle after each reset the testbench writes the
 curve and pops the empty queue. The pushes, the queue entries, drops and
 CANDIDATE_LEVEL come from the reference model, run on the schedule that the
@@ -1078,12 +1079,14 @@ We checked that ``dedisp_run`` fails on two deliberate test bugs, each
 applied to a copy of the tree and never to the product. In the first, the
 port keeps delivering the reads in flight when a restart mark meets them:
 ``read_in_flight`` fails on ``a_walk_idle_cycles``. In the second, the walk
-frame leaves its walking phase one cycle late at a run end. ``dedisp_run``
-passes on it, because after a broken frame the closed port hides the extra
-cycle, and none of its commits falls in the walking phase (its commits come
-at frame boundaries, and at LOG2_POINTS 11 only walks with every delay 0 fit
-the buffer and span a frame). ``search_commit`` at the top level fails on it,
-with ``a_no_request_before_old_writes_end`` in E + 2.
+frame leaves its walking phase one cycle late at a run end. After a broken
+frame or a STOP the closed port hides the extra cycle, and only a commit in
+the walking phase shows it, so ``walk_commit_12`` commits at the frame
+boundary inside walks that span more than a spectrum (LOG2_POINTS 12, S = 3,
+V = 128, four groups with every delay 0). It fails on that bug with
+``a_store_writes_before_verdict``, and the other ten cases pass on it.
+``search_commit`` at the top level fails on it as well, with
+``a_no_request_before_old_writes_end`` in E + 2.
 
 With the two fixes of the refusal and the verdict (Design review note, the
 last two rows of the transient search) undone on a copy,

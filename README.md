@@ -176,7 +176,7 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Top-level runs, the 99 scenarios of the suite (84 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 100 of 100 | `make coverage` |
-| Unit tests and the model's own tests, the other 19 entries of `dv/tests/suite.txt` | all pass | 19 of 19, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, 65,600 time samples, walks at their deadline) | `make coverage` |
+| Unit tests and the model's own tests, the other 19 entries of `dv/tests/suite.txt` | all pass | 19 of 19, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, 65,600 time samples, commits in the walking phase, walks at their deadline) | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
 | Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 97.9% branches, cover points all hit but `filterbank_record_aborted` and `search_walk_near_deadline` (Known issues), 29 points excluded by 20 rules, each with its reason | `make coverage` |
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
@@ -314,14 +314,9 @@ cannot reach.
   was not tested. `kfs_dedisp_boxcar` and `kfs_dedisp_curve` have 633 and
   616 lines that are neither blank nor comment, a little over the guide of
   about 600 for a submodule.
-- `dedisp_run_unit` passes on a deliberate test bug (on a copy) that leaves
-  the walk one cycle late at a run end. After a broken frame or a STOP the
-  closed port hides the extra cycle, and none of the test's commits falls
-  in the walking phase, because at its size walks that span a frame
-  boundary fit the buffer only with every delay 0. The top-level
-  `search_commit` fails on that bug. `dedisp_run_unit` also passes with the
-  refusal's value-store fix undone, a fault that only a bench that was not
-  kept reached (Transient search note, Tests).
+- `dedisp_run_unit` passes with the refusal's value-store fix undone on a
+  copy, a fault that only a bench that was not kept reached (Transient
+  search note, Tests, and the Design review note).
 - The mutant table has 48 rows. Its first draw gave 18 of 30 rows in control
   logic, rows may not leave the table, so six data rows were drawn to bring
   it to half. The search's 12 rows were drawn on its new lines only, in
