@@ -107,13 +107,16 @@ tests at a time and the mutants with four workers.
 In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
-The last run of ``.ci/run``, on a clean clone of this tree with the
-transient search, before its last changes to the notes and the README, passed
-every step in 2,856 s (47 minutes 36 seconds) beside layout runs that held 10
-to 15 GB and a full-size simulation: lint 39 s, elab 55 s, coverage 1,455 s
-(19 of 19 tests, the top-level suite 100 of 100 runs), mutants 1,305 s (47 of
-48 caught and the survivor proved equivalent, see Mutants below) and formal
-beside them, all 36 tasks passing. A rehearsal before it, on the tree before
+The last run of ``.ci/run``, on a clean clone of this tree, before its last
+changes to the notes and the README, passed every step in 1,731 s (28 minutes
+51 seconds), with nothing else heavy on the machine after its first minute: lint 25 s, elab 32 s, coverage
+1,087 s (20 of 20 tests, the top-level suite 100 of 100 runs,
+``dedisp_run_unit`` 353 s), mutants 586 s (47 of 48 caught and the survivor
+proved equivalent, see Mutants below) and formal beside them, all 36 tasks
+passing. A run on this tree before the commit case of ``dedisp_run_unit``
+was added passed in 1,704 s. The run of the tree before the run-control
+test, beside layout runs that held 10 to 15 GB and a full-size simulation,
+took 2,856 s. A rehearsal before that one, on the tree before
 ``kfs_dedisp_walk``, which only wires its frame and lanes, had a whole-file
 exclusion, failed coverage on that file alone and passed the rest in 2,084 s. On the tree
 before the search, two runs took 1,829 s and 1,651 s. An earlier run, beside two layout runs that held free memory under 2
@@ -183,40 +186,36 @@ past the table at power-up.
 Results
 -------
 
-The per-unit figures below come from a ``.ci/run`` before the transient
-search, so they have no ``dedisp`` row. The totals of the last ``.ci/run``,
-with the search, are in the README's results table.
+The run of ``make coverage`` in the last ``.ci/run`` gives:
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
 common      64/66 (97.0%)       16/18 (88.9%)
-ctrl        499/505 (98.8%)     208/211 (98.6%)
+ctrl        598/604 (99.0%)     268/271 (98.9%)
+dedisp      1302/1320 (98.6%)   406/417 (97.4%)
 dma         614/618 (99.4%)     278/283 (98.2%)
 fft         332/336 (98.8%)     106/106 (100.0%)
-filterbank  386/386 (100.0%)    124/125 (99.2%)
-ingress     632/649 (97.4%)     364/384 (94.8%)
+filterbank  417/417 (100.0%)    128/129 (99.2%)
+ingress     640/649 (98.6%)     372/384 (96.9%)
 integrator  147/147 (100.0%)    36/36 (100.0%)
 pfb         154/154 (100.0%)    36/36 (100.0%)
-separate    164/164 (100.0%)    51/51 (100.0%)
+separate    161/161 (100.0%)    51/51 (100.0%)
 sk          330/330 (100.0%)    94/94 (100.0%)
 stokes      123/124 (99.2%)     33/34 (97.1%)
-**total**   3445/3479 (99.0%)   1346/1378 (97.7%)
+**total**   4882/4926 (99.1%)   1824/1859 (98.1%)
 ==========  ==================  ==================
 
-The twiddle tables are now one constant per entry bit, so they hold far fewer
-points than before. Without the two generated constant tables
-(``kfs_twiddle_table``, ``kfs_ingress_sine_table``) the hand-written RTL
-reaches 3197/3210 lines (99.6%) and 1107/1122 branches (98.7%).
+The twiddle tables are one constant per entry bit, so they hold few points.
+Without the two generated constant tables (``kfs_twiddle_table``,
+``kfs_ingress_sine_table``) the hand-written RTL reaches 4626/4657 lines
+(99.3%) and 1577/1603 branches (98.4%).
 
-Both totals pass the 90% mark, and ``make coverage`` passes. Two cover
-points are listed with their reasons in ``dv/coverage/known_missed.txt``,
-reported as known and not counted as misses (see Cover points below).
+Both totals pass the 90% mark, and ``make coverage`` passes. One cover
+point is listed with its reason in ``dv/coverage/known_missed.txt``,
+reported as known and not counted as a miss (see Cover points below).
 ``filterbank_record_aborted`` is reached only in the filterbank unit test,
-because no top-level stimulus can reach it, and
-``search_walk_near_deadline`` in no top-level case, because the admission
-formula keeps the heaviest admitted walks further than 64 cycles from their
-deadline.
+because no top-level stimulus can reach it.
 
 Gaps
 ----
@@ -265,9 +264,12 @@ negative difference, and one implicit ``else`` in the ring's burst former.
 Cover points
 ------------
 
-``dv/tb/kfs_cover.sv`` names the cover points. They are taken from the unit
-specifications and the design review, and they are measured on the top-level
-scenarios only.
+``dv/tb/kfs_cover.sv`` names the cover points of the top level, and
+``tb_dedisp_run_cover`` in ``dv/unit/dedisp/run`` those of the search's
+run-control unit test, which reaches run ends that the top level cannot.
+They are taken from the unit specifications and the design review.
+``make coverage`` counts both, and a point named in both counts once with
+its hits added.
 
 =============================  ==================================================  =======
 Cover point                    Condition                                           Count
@@ -316,10 +318,11 @@ The missed point of this run, ``filterbank_record_aborted``, is reached in the
 filterbank unit test but in no top-level scenario, for the reason given in
 ``dv/coverage/known_missed.txt``.
 
-The transient search added 25 points (``search_*``), which the Transient
-search note lists under Checker. The counts above come from the run before
-them, so the table does not give them. Of these, ``search_walk_near_deadline``
-is the second known miss.
+The transient search added 25 points at the top level and 9 in
+``dedisp_run_unit`` (``search_*``), which the Transient search note lists
+under Checker. The counts above come from the run before them, so the table
+does not give them. Every one of them is reached in the last ``.ci/run``,
+``search_walk_near_deadline`` only in ``dedisp_run_unit``.
 
 Most hits of ``pfb_coef_answer_at_bound`` come from ``coef_readback``, one
 for each of its coefficient reads while stopped. The filterbank

@@ -178,10 +178,10 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | Top-level runs, the 99 scenarios of the suite (84 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 100 of 100 | `make coverage` |
 | Unit tests and the model's own tests, the other 19 entries of `dv/tests/suite.txt` | all pass | 19 of 19, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, 65,600 time samples, commits in the walking phase, walks at their deadline) | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
-| Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 97.9% branches, cover points all hit but `filterbank_record_aborted` and `search_walk_near_deadline` (Known issues), 29 points excluded by 20 rules, each with its reason | `make coverage` |
+| Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 98.1% branches, cover points all hit but `filterbank_record_aborted` (Known issues), the run ends that only `dedisp_run_unit` reaches counted from its own cover module, 29 points excluded by 20 rules, each with its reason | `make coverage` |
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
-| Wall time of `make ci` | about half an hour | 47 min 36 s for `.ci/run` on a clean clone of this tree (2,856 s: lint 39 s, elab 55 s, coverage 1,455 s, mutants 1,305 s, formal beside them), beside layout runs that held 10 to 15 GB and a full-size simulation, so longer than on an idle machine | `make ci` |
+| Wall time of `make ci` | about half an hour | 28 min 51 s for `.ci/run` on a clean clone of this tree (1,731 s: lint 25 s, elab 32 s, coverage 1,087 s, mutants 586 s, formal beside them), with CI=true and an empty HOME, its first minute beside the end of the run before it | `make ci` |
 | Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 47 of 47 pieces pass on this tree, 39 of 39 in release 1.0, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (36,054 cells, setup +242.0/+660.1 ps, hold +49.3/+4.7 ps, laid out again with the search), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (17,144 cells, setup +481.5/+785.3 ps, hold +82.0/+36.7 ps, laid out again with the search), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing, and the eight search pieces: `kfs_dedisp_walk_frame` (26,655 cells, setup +32.8/+574.6 ps, hold +69.3/+30.9 ps, third attempt), `kfs_dedisp_curve` at 14 (9,293 cells, setup +764.7/+962.8 ps, hold +65.2/+1.2 ps), `kfs_dedisp_boxcar` (24,667 cells, setup +412.6/+929.3 ps, hold +59.1/+26.4 ps), `kfs_dedisp_select`, `kfs_dedisp_port`, `kfs_dedisp_queue`, `kfs_dedisp_run` and `kfs_dedisp_walk_lane` | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
