@@ -4,11 +4,15 @@ create_clock -name clk -period $clk_period $clk_port
 
 # PORT BUDGETS
 # Unit ports meet neighbours that launch and capture on the same edge, so
-# each side takes a share of the cycle. The minimum keeps hold checks real.
+# each side takes a share of the cycle. For hold the two sides must add up:
+# a receiver assumes an input may change at its own clock edge, and a sender
+# holds every output until link_skew after its own edge, which covers that
+# much clock skew between the reference flops of two units.
+set link_skew [expr {0.01 * $clk_period}]
 set input_max [expr {0.30 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
+set input_min 0.0
 set output_max [expr {0.30 * $clk_period}]
-set output_min [expr {0.05 * $clk_period}]
+set output_min [expr {-$input_min - $link_skew}]
 
 # Port delays count from the clock at one of the unit's own flops, not a
 # macro. The neighbours hang on the same balanced tree, and from the bare

@@ -8,11 +8,15 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup [expr {0.20 * $clk_period}] [get_clocks clk]
 
 # PORT BUDGETS
+# The same budgets as the layout constraints, so the minimum output delay is
+# the negative of the minimum input delay less the skew between units.
+set link_skew [expr {0.01 * $clk_period}]
+set input_min 0.0
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $data_inputs
-set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [all_outputs]
-set_output_delay -clock clk -min [expr {0.05 * $clk_period}] [all_outputs]
+set_output_delay -clock clk -min [expr {-$input_min - $link_skew}] [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # PPS comes from the board, retimed to clk, over a longer path than a unit
