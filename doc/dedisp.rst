@@ -482,7 +482,7 @@ compared as 60-bit products. Trials are taken in increasing d and a later
 trial replaces the kept one only when it is better, so ties go to the lower
 trial. A score with sigma = 0 beats any score with sigma > 0, and two such
 scores tie. The kept trial gives the sample's candidate P with its trial d,
-width k*, s, sigma and spectrum number
+width k*, s, sigma from before this sample's update and spectrum number
 
 .. math::
 

@@ -72,8 +72,10 @@ Ring start
 
 A ring is *active* from the first cycle in which its ``enable`` is set while
 the DMA holds none of its records. On that cycle head and R are loaded from
-tail, so the ring starts empty at the host's tail. The ring stops being active
-as soon as ``enable`` is cleared. Records already admitted when ``enable`` is
+tail, so the ring starts empty at the host's tail. For an enable write with
+access cycle a, a ring that holds no records, outside an AXI error recovery,
+reads head equal to tail from cycle a+3. The ring stops being active as soon
+as ``enable`` is cleared. Records already admitted when ``enable`` is
 cleared carry on and are published normally, and head keeps moving for them.
 If ``enable`` is set again before those records are gone, the ring becomes
 active once they are, and head and R are loaded from tail at that point. After
@@ -223,21 +225,22 @@ last payload burst of an aborted record takes the words the FIFO has for it.
 
 The two rings offer bursts to one arbiter, which grants round-robin at burst
 granularity. At most 32 bursts are outstanding (AW accepted, B not yet
-received). An AW is issued only while fewer than three accepted bursts wait for
-their write data. Without this limit a ring with a full FIFO would take every
-outstanding slot within a few cycles, and the other ring would wait a whole
-response latency for its next burst. Write data for a burst are sent only after
-its AW handshake, in AW order, with ``m_axi_wlast`` on beat ``awlen``.
-Responses return in AW order because one ID is used, and every response is
-checked against the burst it answers (see Write responses).
+received). An AW is issued only while fewer than three accepted bursts have
+write data beyond the next eight W beats. Without this limit a ring with a full
+FIFO would take every outstanding slot within a few cycles, and the other ring
+would wait a whole response latency for its next burst. Write data for a burst
+are sent only after its AW handshake, in AW order, with ``m_axi_wlast`` on beat
+``awlen``. Responses return in AW order because one ID is used, and every
+response is checked against the burst it answers (see Write responses).
 
 Publication
 -----------
 
 A record is published when the response to its last header burst returns
 OKAY. Every earlier response of the record has returned OKAY by then, because
-any error response starts recovery first. On publication head moves to the
-record's end and ``dma_ctrl_published_event[r]`` pulses once. Records of a ring
+any error response starts recovery first. With the B handshake of its last
+header burst in cycle b, head reads the record's end and
+``dma_ctrl_published_event[r]`` pulses once, in cycle b+1. Records of a ring
 publish in order.
 
 An aborted record keeps its slot until the publish pointer passes it, and the
@@ -409,16 +412,17 @@ the count alone.
 Events
 ------
 
-``dma_ctrl_published_event[r]`` pulses once per published record, one cycle
-after head moves. Dropped records are queued in a small counter and leave as
-one pulse per cycle on ``dma_ctrl_dropped_event[r]``, because an error can
-discard several records at once. A drop counted in cycle c enters the queue
-at the end of c, and the queue gives a pulse in every cycle from c+2 while it
-holds drops, so a drop counted with the queue empty pulses in c+2. A refused
-or aborted record is counted in the cycle after the beat that decides it,
-because the input is registered once. Every record that begins on a stream is
-either published or dropped, exactly once, except the held records of a halt
-whose AW is never taken (see Protocol error and halt).
+``dma_ctrl_published_event[r]`` pulses once per published record, in the cycle
+in which head first shows the record's end. Dropped records are queued in a
+small counter and leave as one pulse per cycle on
+``dma_ctrl_dropped_event[r]``, because an error can discard several records at
+once. A drop counted in cycle c enters the queue at the end of c, and the queue
+gives a pulse in every cycle from c+2 while it holds drops, so a drop counted
+with the queue empty pulses in c+2. A refused or aborted record is counted in
+the cycle after the beat that decides it, because the input is registered once.
+Every record that begins on a stream is either published or dropped, exactly
+once, except the held records of a halt whose AW is never taken (see Protocol
+error and halt).
 
 Reset
 -----

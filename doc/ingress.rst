@@ -118,9 +118,9 @@ from the cycle after the decision.
 ``ingress_ctrl_spectrum`` in cycle v is the first spectrum whose decision is
 made in cycle v+1 or later. While stopped it is 0. In the cycle of the
 decision of spectrum s it is s+1, and in the other cycles of a run it is the
-number of the next spectrum to be decided. From the cycle after the last pin
-beat of a run it is 0 again, while ``ingress_ctrl_running`` stays high until
-the last frame has left. A commit armed for a spectrum below this value can
+number of the next spectrum to be decided. From the second cycle after the last
+pin beat of a run it is 0 again, while ``ingress_ctrl_running`` stays high
+until the last frame has left. A commit armed for a spectrum below this value can
 never be taken in the current run.
 
 The ingress uses the ``source_*`` and ``diode_*`` fields of ``cfg``. It loads

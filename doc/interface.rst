@@ -102,8 +102,9 @@ Register map
 ------------
 
 All registers are 32 bits at byte addresses. Bits not listed read as 0 and
-are ignored on writes. Access types: RW read and write, RO read only (a write
-is refused), WO write only (reads 0), W1C read, and writing 1 clears a bit.
+are ignored on writes. A register or field whose reset value is not given is 0
+after reset. Access types: RW read and write, RO read only (a write is
+refused), WO write only (reads 0), W1C read, and writing 1 clears a bit.
 
 =========  =====================  ======  ==============================================
 Address    Name                   Access  Contents
@@ -205,7 +206,9 @@ STATUS:
 ====  ==================  =====================================================================
 Bit   Name                Meaning
 ====  ==================  =====================================================================
-0     RUN_ACTIVE          a run was started and no STOP has been written since
+0     RUN_ACTIVE          a run was started and no STOP has been written since; set from the
+                          start pulse cycle of a START, and from the cycle after the start
+                          pulse of a START_PPS, in which PPS_START_ARMED still reads 1
 1     START_PENDING       START was written and waits for the chain to go idle
 2     PPS_START_ARMED     START_PPS was written and waits for an accepted PPS edge
 3     INGRESS_RUNNING     ``ingress_ctrl_running``, the ingress is sending frames
@@ -390,17 +393,17 @@ beat of the run:
 * STAT_SPECTRA adds 1 when the frame_end beat of a spectrum leaves the
   ingress. Spectrum s leaves in cycle t + (s+1)N/8 + 7, and every spectrum of
   a run is sent whole, the last one after a STOP included.
-* STAT_PUBLISHEDr adds 1 per published record, one cycle after head moves
-  past it. STAT_DROPPEDr adds 1 per record that began on the stream of ring r
-  and is not published. This includes a refusal at admission (for example an
-  inactive or full ring), an abort (FIFO overflow, length mismatch, a stop or
-  commit at the source), the discard after an AXI error and every record
-  lost to a halt. Once the chain is idle and every response has returned,
-  the two counters of a ring add up to the records begun on it. After a
-  halt they do so once the W channel has sent the data of every accepted
-  burst (Output DMA note, Protocol error and halt). A drop can be counted a
-  few cycles after its cause, because the DMA queues drops and reports one
-  per cycle (Output DMA note, Events).
+* STAT_PUBLISHEDr adds 1 per published record, in the cycle in which head
+  first shows the record's end. STAT_DROPPEDr adds 1 per record that began on
+  the stream of ring r and is not published. This includes a refusal at
+  admission (for example an inactive or full ring), an abort (FIFO overflow,
+  length mismatch, a stop or commit at the source), the discard after an AXI
+  error and every record lost to a halt. Once the chain is idle and every
+  response has returned, the two counters of a ring add up to the records
+  begun on it. After a halt they do so once the W channel has sent the data of
+  every accepted burst (Output DMA note, Protocol error and halt). A drop can
+  be counted a few cycles after its cause, because the DMA queues drops and
+  reports one per cycle (Output DMA note, Events).
 * STAT_AXI_ERRORS adds 1 per ``dma_ctrl_axi_error_event`` pulse, which comes
   in the cycle after the B handshake. That is one per legal SLVERR or DECERR
   response, also during recovery, and one for the protocol error that halts
@@ -642,9 +645,9 @@ a+1 or later.
 
 Arming while the ingress is not running (STATUS.INGRESS_RUNNING is 0) is
 allowed for any A. After a STOP the ingress still takes pin beats to the end
-of its spectrum, and up to its last pin beat the late rule above applies. From
-the next cycle s is 0, so an ARM is accepted for any A, although
-INGRESS_RUNNING stays 1 until the last frame has left the ingress. A commit
+of its spectrum, and up to the cycle after its last pin beat p the late rule
+above applies. From cycle p+2 s is 0, so an ARM is accepted for any A,
+although INGRESS_RUNNING stays 1 until the last frame has left the ingress. A commit
 that the run does not take is taken on spectrum A of the next run, including
 A = 0, and an A inside the PFB warm-up also works because each unit switches
 on the first frame it sees with a new count.
@@ -767,8 +770,8 @@ Time base
 ~~~~~~~~~
 
 ``ctrl_ingress_pps_count`` and ``ctrl_ingress_sample_offset`` give the time of
-pin beat t in cycle t. The count starts at 0 after reset, and the offset
-counts 8 samples per cycle and wraps at 2^32.
+pin beat t in cycle t. The count starts at 0 after reset, and the offset is 0
+for pin beat R+2 (see Reset) and counts 8 samples per cycle and wraps at 2^32.
 
 * In the cycle of an accepted edge the count rises by one and the offset is 0
   (that pin beat starts the new second).
