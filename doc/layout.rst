@@ -347,8 +347,16 @@ Port delays
 
 A unit's ports meet flops of its neighbours, which sit on the same balanced
 clock tree. The port budgets are those of the note on synthesis (30% of the
-cycle at most and 5% at least on each side), and they count from the clock at
+cycle at most on each side, a minimum input delay of 0 and a minimum output
+delay of -26 ps), and they count from the clock at
 one flop of the piece (``-reference_pin``) rather than from the clock port.
+Because the minimum output delay is the negative of the minimum input delay
+less the skew budget, a piece that meets hold at its outputs and its
+neighbour that meets hold at its inputs together meet hold on the link,
+provided the reference flops of the two pieces are clocked within 26 ps of
+each other. That skew is the sender's to cover, and the top-level clock tree
+must hold it. The top level is not laid out, so it is a budget and not a
+measured figure.
 Counted from the port, an input that goes straight into a flop fails hold by
 the whole insertion delay of the piece's own clock tree. In a first run of
 ``kfs_integrator`` the worst hold slack after clock tree synthesis was

@@ -129,15 +129,20 @@ Constraints
 
 ``syn/constraint.sdc`` is shared by every unit. The port budgets assume that
 a unit's neighbour launches and captures on the same clock edge, so each side
-of a unit boundary takes 30% of the cycle. The minimum delays keep the hold
-checks meaningful at the ports.
+of a unit boundary takes 30% of the cycle. The minimum delays of the two
+sides add up to a hold check of the link. A receiving unit assumes that an
+input can change at its own clock edge (minimum input delay 0), and a sending
+unit holds every output until 26 ps after its own edge (minimum output delay
+-26 ps). The 26 ps (1% of the cycle) is the clock skew between the reference
+flops of two units that the sender covers, and the tree that joins the units
+must keep them within it.
 
 ====================================  ===========  ===========
 Constraint                            Maximum      Minimum
 ====================================  ===========  ===========
 ``clk`` period                        2,604 ps
-Input delay, every input but ``clk``  781 ps       130 ps
-Output delay, every output            781 ps       130 ps
+Input delay, every input but ``clk``  781 ps       0 ps
+Output delay, every output            781 ps       -26 ps
 Input delay, ``pps``                  1,302 ps     260 ps
 ====================================  ===========  ===========
 

@@ -50,8 +50,8 @@ Item                       Setting
 =========================  ==========================================================
 Clock                      ``clk``, 2,604 ps
 Setup uncertainty          521 ps (20% of the period)
-Input delay, max and min   781 ps and 130 ps (30% and 5%), driven by ``BUFx2``
-Output delay, max and min  781 ps and 130 ps, load 3.9 fF
+Input delay, max and min   781 ps and 0 ps, driven by ``BUFx2``
+Output delay, max and min  781 ps and -26 ps, load 3.9 fF
 ``pps`` input delay        1,302 ps and 260 ps, as in ``syn/constraint.sdc``
 ``rst_n``                  false path
 =========================  ==========================================================
