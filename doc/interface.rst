@@ -766,6 +766,16 @@ pin the third edge is the first accepted. While the checker is unlocked, no
 edge is missing, the PPS count holds and the sample offset keeps counting 8
 samples per cycle.
 
+A PPS_TOLERANCE write with access cycle a sets the window from cycle a+2 on,
+locked or unlocked. A window ends in the first cycle at or past reference plus
+P+T, with the T of that cycle. When a lowered T puts reference plus P+T
+before cycle a+2, the window therefore ends in cycle a+2. A locked checker
+decides the edge missing in that cycle, and an edge in that cycle is doubled,
+because it comes before P-T of the moved reference. T does not enter the
+flywheel. A missing edge moves the reference by exactly P whenever it is
+decided, so a write near the decision moves neither the reference nor the time
+base.
+
 Time base
 ~~~~~~~~~
 
@@ -775,9 +785,11 @@ for pin beat R+2 (see Reset) and counts 8 samples per cycle and wraps at 2^32.
 
 * In the cycle of an accepted edge the count rises by one and the offset is 0
   (that pin beat starts the new second).
-* For a missing edge the second is taken to have begun at the expected edge.
-  In the cycle after the missing decision the count rises by one and the
-  offset is 8(T+1), so the next expected edge is one period later.
+* For a missing edge the second is taken to have begun at the expected edge
+  (the old reference plus P). In the cycle after the missing decision the
+  count rises by one and the offset counts 8 samples per cycle from the
+  expected edge, which is 8(T+1) for a decision at reference plus P+T, so the
+  next expected edge is one period later.
 * Doubled or unaccepted edges do not touch the time base.
 
 PPS_COUNT reads the count of the access cycle.

@@ -56,14 +56,17 @@ module kfs_ctrl_pps
   // WINDOW BOUNDS
   logic [32:0] window_low_q;
   logic [32:0] window_high_q;
+  logic [31:0] flywheel_step_q;  // one minus the period
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_low_q  <= '0;
-      window_high_q <= '0;
+      window_low_q    <= '0;
+      window_high_q   <= '0;
+      flywheel_step_q <= 32'd1;
     end else begin
-      window_low_q  <= (period > {16'd0, tolerance}) ? {1'b0, period - {16'd0, tolerance}} : '0;
-      window_high_q <= {1'b0, period} + {17'd0, tolerance};
+      window_low_q    <= (period > {16'd0, tolerance}) ? {1'b0, period - {16'd0, tolerance}} : '0;
+      window_high_q   <= {1'b0, period} + {17'd0, tolerance};
+      flywheel_step_q <= 32'd1 - period;
     end
   end
 
@@ -78,14 +81,17 @@ module kfs_ctrl_pps
   logic        locked_q;
   logic        locked_d;
   logic        in_window;
-  logic        early;
   logic        window_end;
+  logic [31:0] flywheel_phase;
 
+  // A lowered tolerance can leave the phase past the window end, so the end is
+  // taken at or past its bound. A missing edge loads the phase counted from
+  // the expected edge, which no tolerance write can move.
   assign enabled = (period != '0);
   assign in_window = ({1'b0, check_phase_q} >= window_low_q)
                    && ({1'b0, check_phase_q} <= window_high_q);
-  assign early = ({1'b0, check_phase_q} < window_low_q);
-  assign window_end = ({1'b0, check_phase_q} == window_high_q);
+  assign window_end = ({1'b0, check_phase_q} >= window_high_q);
+  assign flywheel_phase = check_phase_q + flywheel_step_q;
 
   always_comb begin
     check_phase_d    = check_phase_q + 32'd1;
@@ -104,12 +110,13 @@ module kfs_ctrl_pps
       if (edge_seen && in_window) begin
         accept        = 1'b1;
         check_phase_d = 32'd1;
-      end else if (edge_seen && early) begin
-        doubled = 1'b1;
-      end else if (!edge_seen && window_end) begin
-        // Flywheel from the expected edge, so the next window is centred one period later
-        missing       = 1'b1;
-        check_phase_d = {16'd0, tolerance} + 32'd1;
+      end else begin
+        // An edge past the window end comes early against the moved reference
+        doubled = edge_seen;
+        if (window_end) begin
+          missing       = 1'b1;
+          check_phase_d = flywheel_phase;
+        end
       end
     end else if (!have_reference_q) begin
       if (edge_seen) begin
@@ -171,7 +178,7 @@ module kfs_ctrl_pps
     end else if (missing) begin
       pps_count_q      <= pps_count_next_q;
       pps_count_next_q <= pps_count_next_q + 1'b1;
-      time_phase_q     <= {16'd0, tolerance} + 32'd1;
+      time_phase_q     <= flywheel_phase;
     end else begin
       time_phase_q <= time_phase_q + 32'd1;
     end

@@ -1767,6 +1767,196 @@ module tb_kfs_ctrl;
     write_register(CONTROL, CMD_STATS_CLEAR);
   endtask
 
+  // PPS TOLERANCE WRITES
+  // A PPS_TOLERANCE write with access cycle a sets the window from a+2, a
+  // window ends in the first cycle at or past reference + P + T, and a missing
+  // edge moves the reference by exactly P.
+  typedef struct {
+    int from_cycle;  // first cycle of the second on the time port
+    int count;
+    int origin;      // cycle of offset 0
+  } pps_second_t;
+
+  function automatic int missing_decision(input int reference, input int period,
+                                          input int tolerance_before, input int tolerance_after,
+                                          input int write_cycle);
+    int end_before;
+    int end_after;
+    end_before = reference + period + tolerance_before;
+    end_after  = reference + period + tolerance_after;
+    if (write_cycle + 2 > end_before) return end_before;
+    return (end_after > write_cycle + 2) ? end_after : write_cycle + 2;
+  endfunction
+
+  // Compares the time of every pin beat from first_cycle to last_cycle with
+  // the latest second that has begun by then
+  task automatic expect_time_base(input int first_cycle, input int last_cycle,
+                                  input pps_second_t seconds[$], input string name);
+    int                 wrong = 0;
+    pps_second_t        second;
+    logic        [31:0] count;
+    logic        [31:0] offset;
+    check(cycle < first_cycle, $sformatf("%s: time base check starts late", name));
+    for (int c = first_cycle; c <= last_cycle; c++) begin
+      wait_until_cycle(c);
+      second = seconds[0];
+      foreach (seconds[i]) if (seconds[i].from_cycle <= c) second = seconds[i];
+      count  = 32'(second.count);
+      offset = 32'(8 * (c - second.origin));
+      if (time_pps_count !== count || time_sample_offset !== offset) begin
+        if (wrong == 0) begin
+          $display("ERROR cycle %0d: %s: time %0d + %0d, expected %0d + %0d", cycle, name,
+                   time_pps_count, time_sample_offset, count, offset);
+        end
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("%s: time base wrong in %0d cycles", name, wrong));
+  endtask
+
+  // Locks the checker on edges at first_edge and one and two periods later,
+  // and returns the reference and the count
+  task automatic pps_lock(input int period, input int tolerance, input int first_edge,
+                          output int reference, output int count);
+    logic [31:0] data;
+    write_register(PPS_TOLERANCE, tolerance);
+    write_register(PPS_PERIOD, period);
+    for (int k = 0; k < 3; k++) pps_pin_at(first_edge + k * period - 1);
+    wait_cycles(2);
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED before the tolerance write");
+    read_register(PPS_COUNT, data);
+    reference = first_edge + 2 * period;
+    count     = int'(data);
+  endtask
+
+  // The pin misses one edge and PPS_TOLERANCE is lowered past the window end
+  // before the old tolerance decides it
+  task automatic test_pps_tolerance_lowered();
+    localparam int LONG_PERIOD = 1150;
+    localparam int LONG_TOLERANCE = 285;
+    localparam int LOWERED_TOLERANCE = 116;
+    int                 e0;
+    int                 reference;
+    int                 write_cycle;
+    int                 decision;
+    int                 last_edge;
+    int                 expected_count;
+    int                 count_before;  // PPS_COUNT holds across PPS_PERIOD writes
+    logic               error;
+    logic        [31:0] data;
+    pps_second_t        seconds                                                   [$];
+    $display("test: PPS_TOLERANCE lowered past the window end of a missing edge");
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(PPS_TOLERANCE, LONG_TOLERANCE);
+    write_register(PPS_PERIOD, LONG_PERIOD);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+    read_register(PPS_COUNT, data);
+    count_before = int'(data);
+    e0 = cycle + 20;
+    for (int k = 0; k < 4; k++) pps_pin_at(e0 + k * LONG_PERIOD - 1);
+    wait_cycles(2);
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED after four edges");
+    expect_register(PPS_COUNT, 32'(count_before + 2), "PPS_COUNT after four edges");
+
+    reference = e0 + 3 * LONG_PERIOD;
+    write_cycle = e0 + 4768;
+    decision =
+        missing_decision(reference, LONG_PERIOD, LONG_TOLERANCE, LOWERED_TOLERANCE, write_cycle);
+    last_edge = e0 + 12650;
+    seconds.push_back('{reference, count_before + 2, reference});
+    seconds.push_back('{decision + 1, count_before + 3, reference + LONG_PERIOD});
+    for (int edge_cycle = e0 + 5750; edge_cycle <= last_edge; edge_cycle += LONG_PERIOD) begin
+      seconds.push_back('{edge_cycle, seconds[$].count + 1, edge_cycle});
+    end
+    fork
+      expect_time_base(e0 + 4000, last_edge + 10, seconds, "lowered tolerance");
+      begin
+        write_at_cycle(write_cycle, PPS_TOLERANCE, LOWERED_TOLERANCE, error);
+        check(!error, "PPS_TOLERANCE write refused");
+        wait_until_cycle(e0 + 4886);
+        expect_register(STAT + 16'h24, 32'd1, "missing edges by reference + P + 285");
+        expected_count = count_before + 3;
+        for (int edge_cycle = e0 + 5750; edge_cycle <= last_edge; edge_cycle += LONG_PERIOD) begin
+          pps_pin_at(edge_cycle - 1);
+          wait_cycles(2);
+          read_register(PPS_COUNT, data);
+          expected_count++;
+          check_equal(64'(data), 64'(expected_count), $sformatf(
+                      "PPS_COUNT after the edge at e0 + %0d", edge_cycle - e0));
+        end
+      end
+    join
+    expect_register(PPS_COUNT, 32'(count_before + 10), "PPS_COUNT after e0 + 12650");
+    expect_register(STAT + 16'h24, 32'd1, "missing edges after e0 + 12650");
+    expect_register(STAT + 16'h28, 32'd0, "doubled edges after e0 + 12650");
+    expect_status_bit(S_PPS_LOCKED, 1'b1, "PPS_LOCKED after e0 + 12650");
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
+  // A missing edge against PPS_TOLERANCE writes around its decision, raised
+  // and lowered, with and without an edge in the decision cycle
+  typedef struct {
+    int tolerance;
+    int write_offset;  // access cycle from reference + P + the old tolerance
+    bit edge_at_decision;
+  } pps_write_case_t;
+
+  task automatic test_pps_tolerance_at_missing();
+    localparam int WIDE_TOLERANCE = 20;
+    pps_write_case_t cases       [$];
+    int              reference;
+    int              count;
+    int              write_cycle;
+    int              decision;
+    int              next_edge;
+    logic            error;
+    pps_second_t     seconds     [$];
+    string           name;
+    $display("test: PPS_TOLERANCE writes around a missing decision");
+    cases = '{
+        '{5, -1, 1'b0},
+        '{40, -1, 1'b0},
+        '{5, 0, 1'b0},
+        '{40, 0, 1'b0},
+        '{40, -2, 1'b0},
+        '{5, -2, 1'b0},
+        '{5, -10, 1'b1}
+    };
+    foreach (cases[i]) begin
+      name = $sformatf("tolerance %0d written at %0d", cases[i].tolerance, cases[i].write_offset);
+      write_register(CONTROL, CMD_STATS_CLEAR);
+      pps_lock(PERIOD, WIDE_TOLERANCE, cycle + 20, reference, count);
+      write_cycle = reference + PERIOD + WIDE_TOLERANCE + cases[i].write_offset;
+      decision =
+          missing_decision(reference, PERIOD, WIDE_TOLERANCE, cases[i].tolerance, write_cycle);
+      next_edge = reference + 2 * PERIOD;
+      seconds.delete();
+      seconds.push_back('{reference, count, reference});
+      seconds.push_back('{decision + 1, count + 1, reference + PERIOD});
+      seconds.push_back('{next_edge, count + 2, next_edge});
+      fork
+        expect_time_base(reference + PERIOD - 50, next_edge + 10, seconds, name);
+        begin
+          fork
+            write_at_cycle(write_cycle, PPS_TOLERANCE, cases[i].tolerance, error);
+            if (cases[i].edge_at_decision) pps_pin_at(decision - 1);
+          join
+          check(!error, $sformatf("%s: write refused", name));
+          pps_pin_at(next_edge - 1);
+        end
+      join
+      expect_register(STAT + 16'h24, 32'd1, $sformatf("%s: missing edges", name));
+      expect_register(STAT + 16'h28, 32'(cases[i].edge_at_decision), $sformatf(
+                      "%s: doubled edges", name));
+      expect_register(PPS_COUNT, 32'(count + 2), $sformatf("%s: PPS_COUNT", name));
+    end
+    write_register(PPS_PERIOD, 32'd0);
+    write_register(IRQ_STATUS, 32'h3FF);
+    write_register(CONTROL, CMD_STATS_CLEAR);
+  endtask
+
   // ARM AGAINST THE START'S PARAMETER SET
   // A start sets START_LOADING from the cycle after its pulse. It clears at the
   // end of the first cycle in which the filterbank count equals the start's
@@ -2836,6 +3026,8 @@ module tb_kfs_ctrl;
     test_pps();
     test_pps_start_races();
     test_pps_phase_jump();
+    test_pps_tolerance_lowered();
+    test_pps_tolerance_at_missing();
     test_w1c_irq_stats();
     test_start_loading();
     test_reset_mid_traffic(1'b0);
