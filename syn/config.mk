@@ -82,19 +82,14 @@ export PLACE_DENSITY ?= 0.55
 
 # HOLD REPAIR
 # The flow repairs hold after clock tree synthesis and after global routing,
-# on estimated wires, and not after detailed routing. In kfs_sk_control the
-# fast-corner hold check of a RAM macro's write-data pin (50 ps in the
-# stand-in library) lost 5 ps to the routed wires and failed by 5.3 ps. The
-# pieces whose flops write RAM macros therefore repair hold to 10 ps. This is
-# a repair target, not a timing constraint: sign-off still checks hold at 0.
-# 10 ps stays under the 19 ps that a flop-to-flop path keeps without repair,
-# so shift registers get no hold buffers from it. kfs_ingress, which also
-# writes a macro, was laid out before this was set and met hold at +2.3 ps.
-# The curve and queue modules of the search write a fakeram7_256x32 and two
-# fakeregfile_64x64 and take the same margin.
-KFS_HOLD_MARGIN_TOPS = kfs_sk_control kfs_pfb_memory kfs_integrator \
-                       kfs_filterbank kfs_separate_half kfs_dma_ring \
-                       kfs_dedisp_curve kfs_dedisp_queue
+# on estimated wires, and not after detailed routing. Every piece repairs to
+# 10 ps, a repair target and not a timing constraint: sign-off still checks
+# hold at 0. In kfs_sk_control the fast-corner hold check of a RAM macro's
+# write-data pin (50 ps in the stand-in library) lost 5 ps to the routed
+# wires, and with a minimum input delay of 0 the reset input of
+# kfs_dedisp_select, repaired to 0 ps, failed its BC removal check by 0.001 ps
+# after routing. 10 ps stays under the 19 ps that a flop-to-flop path keeps
+# without repair, so shift registers get no hold buffers from it.
 # Ring 1 of the DMA failed BC hold by 7.1 ps after repair to 10 ps: the
 # clock pin of a fakeregfile_128x64 sits at the end of a long routed branch,
 # and the routed wires took 17 ps from its FIFO write-data paths. The DMA
@@ -108,6 +103,4 @@ endif
 ifeq ($(KFS_TOP)$(findstring HALF 0,$(KFS_TOP_PARAMS)),kfs_separate_halfHALF 0)
 export HOLD_SLACK_MARGIN ?= 30
 endif
-ifneq ($(filter $(KFS_TOP),$(KFS_HOLD_MARGIN_TOPS)),)
 export HOLD_SLACK_MARGIN ?= 10
-endif
