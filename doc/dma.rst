@@ -81,6 +81,17 @@ If ``enable`` is set again before those records are gone, the ring becomes
 active once they are, and head and R are loaded from tail at that point. After
 reset head is 0 and both rings are inactive.
 
+The DMA keeps its own copy of ``base`` and ``size``, which every burst
+address, wrap and free-space sum uses. In every cycle in which the ring is
+inactive and holds no record, the copy takes the values on ``ring[r]`` and
+holds them from the next cycle, so it never changes under an admitted record.
+A base or size write with access cycle a reaches the copy of a ring that
+holds no record in cycle a+2.
+Records held when base or size are written are finished and published at the
+old base and size, and the new values act from the next ring start, also when
+``enable`` is set again before the held records are gone. Until that start
+head keeps its old offset, which may lie beyond a new, smaller size.
+
 Admission
 ---------
 
@@ -498,6 +509,18 @@ Test                  What it adds
 ``irq_settings``      records wait under a count of 1000 and no timeout, then the
                       count is lowered, the timeout lowered and raised, the count
                       raised and written 0; every pulse is checked to its cycle
+``geometry_held``     ring 1 records wait behind a low AWREADY, the first of
+                      them across the end of the 64 KB ring, while the host
+                      disables the ring and writes a new base, size and tail;
+                      they must be published in the old ring, and the ring
+                      must start at the new tail in the new ring
+``geometry_early``    as ``geometry_held``, with enable set again before
+                      AWREADY is released, so the ring start waits for the
+                      held records
+``size_below_head``   ring 0 restarted at tail 0xC000 of 64 KB publishes
+                      records, then, disabled and idle, takes a size of
+                      0xA000, below head, and a new tail; it must start at
+                      that tail and wrap at the new end
 ``throughput``        LOG2_POINTS 14, ring 1 at 4 bytes per cycle and ring 0
                       integrator dumps at L = 64, with 40% ready-low and late
                       responses; no drop allowed

@@ -42,10 +42,10 @@ record ``words0``         smtbmc      as ``burst0``, bursts   none        8 min 
                           (bitwuzla)  assumed
 record ``words1``         smtbmc      as ``words0``, ring 1   none        7 min 41 s   PASS
                           (bitwuzla)
-reach ``reach0``          smtbmc      reachability under the  40 cycles   11 min 36 s  PASS, 1 of 1
+reach ``reach0``          smtbmc      reachability under the  40 cycles   11 min 36 s  PASS, 3 of 3
                           (bitwuzla)  assumptions of                                   reached
                                       ``words0``
-reach ``reach1``          smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 s  PASS, 1 of 1
+reach ``reach1``          smtbmc      as ``reach0``, ring 1   40 cycles   17 min 40 s  PASS, 3 of 3
                           (bitwuzla)                                                   reached
 pair ``slot``             smtbmc      unbounded proof,        none        7 min 53 s   PASS
                           (bitwuzla)  1-step induction, both
@@ -67,10 +67,10 @@ pair ``words0``           smtbmc      as ``words0``, both     none        1 min 
                                       assumed
 pair ``words1``           smtbmc      as pair ``words0``,     none        1 min 30 s   PASS
                           (bitwuzla)  ring 1
-pair ``reach0``           smtbmc      reachability under the  40 cycles   9 min 27 s   PASS, 3 of 3
+pair ``reach0``           smtbmc      reachability under the  40 cycles   9 min 27 s   PASS, 5 of 5
                           (bitwuzla)  assumptions of pair                              reached
                                       ``words0``
-pair ``reach1``           smtbmc      as pair ``reach0``,     40 cycles   6 min 31 s   PASS, 3 of 3
+pair ``reach1``           smtbmc      as pair ``reach0``,     40 cycles   6 min 31 s   PASS, 5 of 5
                           (bitwuzla)  ring 1                                           reached
 table ``pfb``             abc pdr     unbounded proof         none        3 s          PASS
 table ``filterbank``      abc pdr     unbounded proof         none        3 s          PASS
@@ -302,8 +302,12 @@ DMA harnesses
 The DMA is proved at LOG2_POINTS 10, the smallest size, so the FIFOs hold 64
 and 128 words. The 16 record slots per ring, the 32-entry response queue and
 the limit of 32 outstanding bursts do not depend on the size and are built
-as they are in the product. Both rings are 4 KB (256 words) and enabled from
-reset, so records wrap at the ring end and bursts split there.
+as they are in the product. The host sets and clears each ring's enable in
+any cycle. While a ring's enable is 0, in that cycle and the one before, it
+may move the ring between two bases and between 4 KB and 8 KB (256 and 512
+words), as the registers allow, and it may write any tail inside the ring.
+Ring r lies at 4 KB page 4r+1 or 4r+3, so the rings never overlap. Records
+wrap at the ring end and bursts split there.
 
 The AXI slave is free. In the ``slot0``, ``slot1``, ``system`` and ``pair``
 tasks, AWREADY, WREADY, BVALID and BRESP may take any value in any cycle, with
@@ -461,6 +465,13 @@ last bursts in flight       with no error, the ring's last bursts accepted and  
                             burst further ahead, and a pending last burst waits
                             on AW or is the youngest accepted burst, before
                             its data
+ring geometry               the copy of enable follows the register one cycle    a_enable_copy,
+                            later, the copies of base and size take the          a_geometry_follow,
+                            registers' values of the cycle before while the      a_geometry_held,
+                            ring is inactive and holds no record and keep        a_geometry_active
+                            their values otherwise, and an active ring's
+                            copies equal the registers' values of the cycle
+                            before
 ==========================  ===================================================  ========================
 
 A last burst is pending from its AW offer being taken until the burst
@@ -526,9 +537,11 @@ publication words              the response that publishes a record completes   
 slot chain                     held records follow each other from head without  a_slot_chain
                                gap, an aborted record taking no space, each
                                good record ends 8 plus its payload words after
-                               its start, R is the end of the last, and no
-                               record is held while R is reloaded (not checked
-                               while recovery discards)
+                               its start, R is the end of the last, no record
+                               is held while R is reloaded, and head lies
+                               inside the ring while the ring is active or
+                               holds a record (not checked while recovery
+                               discards)
 burst position                 the burst former's word position is the record    a_burst_position
                                start (header) or start plus 8 (payload) plus
                                the words issued, a record that is not aborted
@@ -548,7 +561,10 @@ An assumption that no reachable state meets would make every induction
 pass. The ``reach0`` and ``reach1`` tasks of the ``reach`` job
 (``formal/dma/reach.sby``) therefore take every assumption of the ``words``
 tasks and search from reset for a publication of the followed slot after
-some of its words returned OKAY. Both rings reach it in step 37.
+some of its words returned OKAY. Both rings reach it in step 37. They also
+search for a publication of a record held across a base or size write, while
+the ring's copies differ from the registers (reached in step 37), and for a
+ring start of an idle ring whose size was set below its head (step 8).
 
 Together with the slot rule these give record atomicity. A publication takes
 the first issued slot that is not aborted (slot rule), head moves over
@@ -556,19 +572,21 @@ exactly that record's words (publication span), every one of those words
 belongs to exactly one of the record's bursts (burst address), and each of
 those bursts returned OKAY after the admission (publication words). The
 harness also asserts facts of its own set-up with no twin: the ring size and
-base, the tail and length bounds, the state in the first cycle after reset,
-and a payload of at most five words for every good record held.
+base among the host's choices, the tail inside the ring of the cycle before,
+the length bound, the state in the first cycle after reset, and a payload of
+at most five words for every good record held.
 
 The ``system`` task checks, on the whole DMA, the write-master properties,
 the slot rule and these:
 
 * head moves only at a publication or a ring start (``a_head_steady``) and
-  stays inside the ring,
+  stays inside the ring while the ring is active or holds a record,
 * a waiting AW keeps its address and length (``a_aw_stable``), and no burst
   crosses 4 KB (``a_aw_4k``),
-* the watched-word rule. The harness picks a free word of each ring and
-  follows it. When head moves past the word, the latest write of the word
-  must have returned OKAY, and that write must have come after the record
+* the watched-word rule. The harness picks a free word of host memory for
+  each ring and follows it by address, so the rule holds across base and
+  size changes. When head moves past the word, the ring's latest write of
+  the word must have returned OKAY, and that write must have come after the record
   holding the word was admitted and after the word was last published. The
   twin (``a_publish_written``) checks every word of every published record.
 
@@ -597,8 +615,9 @@ slave holds at most seven bursts of the two rings together.
   ``words1`` and search from reset for a publication of the followed slot
   after some of its words returned OKAY, as the ``reach`` tasks do. They
   also search for a publication of each ring while a burst of the other
-  ring is accepted and unanswered. Every cover of both tasks is reached in
-  step 37.
+  ring is accepted and unanswered, and for the two geometry covers of the
+  ``reach`` tasks. Every cover of both tasks is reached in step 37, the ring
+  start below head in step 8.
 
 ``slot`` also proves the arbitration rule, which the one-ring tasks cannot
 state because their other ring is free.

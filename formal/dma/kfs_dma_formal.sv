@@ -11,7 +11,10 @@ module kfs_dma_formal
     input kfs_record_ctrl_t                   integrator_dma_ctrl,
     input kfs_record_ctrl_t                   filterbank_dma_ctrl,
     input logic             [RINGS-1:0][31:0] host_tail,
-    input logic             [RINGS-1:0][ 7:0] watch_choice,
+    input logic             [RINGS-1:0]       host_enable,
+    input logic             [RINGS-1:0]       host_base_choice,
+    input logic             [RINGS-1:0]       host_size_choice,
+    input logic             [RINGS-1:0][11:0] watch_choice,
     input logic                               m_axi_awready,
     input logic                               m_axi_wready,
     input logic                               m_axi_bvalid,
@@ -41,14 +44,16 @@ module kfs_dma_formal
   end
 
   // RINGS
-  // Both rings are 4 KB, enabled from reset, so every record splits at the ring end.
+  // The host sets and clears each ring's enable at will. Ring r lies at
+  // 4 KB page 4r+1 or 4r+3 and is 4 KB or 8 KB, so the two rings never
+  // overlap, records wrap at the ring end and bursts split there.
   kfs_ring_cfg_t [RINGS-1:0] ring;
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring[r].enable      = 1'b1;
-      ring[r].base        = 52'(r + 1);
-      ring[r].size        = 20'd1;
+      ring[r].enable      = host_enable[r];
+      ring[r].base        = 52'(4 * r + 1 + 2 * int'(host_base_choice[r]));
+      ring[r].size        = 20'(1 + int'(host_size_choice[r]));
       ring[r].tail        = host_tail[r];
       ring[r].irq_count   = 16'd1;
       ring[r].irq_timeout = '0;
@@ -190,19 +195,31 @@ module kfs_dma_formal
   end
 
   // HOST
-  // The host starts both rings at an aligned tail inside the ring, and later
-  // moves each tail only up to the published head.
+  // The host keeps each tail aligned and inside the ring. The registers
+  // refuse base and size while enable is set, so the host changes them only
+  // while enable is 0, in this cycle and the one before. In the system task
+  // the host moves a tail only up to the published head while the ring is
+  // enabled.
   logic [RINGS-1:0][31:0] tail_q;
+  logic [RINGS-1:0]       host_enable_q;
+  logic [RINGS-1:0]       base_choice_q;
+  logic [RINGS-1:0]       size_choice_q;
 
   always_ff @(posedge clk) begin
-    tail_q <= host_tail;
+    tail_q        <= host_tail;
+    host_enable_q <= host_enable;
+    base_choice_q <= host_base_choice;
+    size_choice_q <= host_size_choice;
   end
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      assume (host_tail[r] < 32'd4096 && host_tail[r][3:0] == 4'd0);
+      assume (host_tail[r] < (32'd4096 << host_size_choice[r]) && host_tail[r][3:0] == 4'd0);
+      if ((reset_count != 2'd0 || rst_n) && (host_enable[r] || host_enable_q[r])) begin
+        assume (host_base_choice[r] == base_choice_q[r] && host_size_choice[r] == size_choice_q[r]);
+      end
 `ifndef DMA_FORMAL_SLOT
-      if (reset_count == 2'd3) begin
+      if (reset_count == 2'd3 && (host_enable[r] || host_enable_q[r])) begin
         assume (host_tail[r] == tail_q[r] || host_tail[r] == head[r]);
       end
 `endif
@@ -260,6 +277,27 @@ module kfs_dma_formal
   assign ring_start = {u_dma.u_ring1.start_ring, u_dma.u_ring0.start_ring};
 `endif
   `undef KFS_DMA_RING_VIEW
+
+  // Registers and ring copies of the cycle before, the registers taken from
+  // the host's choices so that the induction cannot part them
+  logic [RINGS-1:0][           27:0] register_size_q;
+  logic [RINGS-1:0][AXI_ADDR_W-1:12] register_base_q;
+  logic [RINGS-1:0][           27:0] copy_size_q;
+  logic [RINGS-1:0][AXI_ADDR_W-1:12] copy_base_q;
+  logic [RINGS-1:0]                  ring_idle_q;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      register_size_q[r] = {20'(1 + int'(size_choice_q[r])), 8'b0};
+      register_base_q[r] = 52'(4 * r + 1 + 2 * int'(base_choice_q[r]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    copy_size_q <= size_words;
+    copy_base_q <= ring_base;
+    ring_idle_q <= ring_idle;
+  end
 
   // Internals of the ring whose records are followed
   logic        watch_enable;
@@ -525,50 +563,61 @@ module kfs_dma_formal
 
 `ifdef DMA_FORMAL_WATCH
   // WATCHED WORD
-  // One free word of each ring is followed from write to publication. Its
-  // latest write must have returned OKAY, after the record that holds it was
-  // admitted, before head moves past it.
-  logic [RINGS-1:0][7:0] watch_word;
-  logic [RINGS-1:0][7:0] watch_first;
-  logic [RINGS-1:0]      watch_pending;  // the latest write of the word has no response yet
-  logic [RINGS-1:0][5:0] watch_ahead;  // responses due before that write's
-  logic [RINGS-1:0]      watch_written;  // the latest write returned OKAY
-  logic [RINGS-1:0]      watch_covered;
-  logic [RINGS-1:0]      watch_admitted;
-  logic [RINGS-1:0]      watch_published;
-  logic [RINGS-1:0][7:0] head_word_q;
-  logic [RINGS-1:0][7:0] head_word;
-  logic [RINGS-1:0]      admit;
-  logic [RINGS-1:0][7:0] admit_start;
-  logic [RINGS-1:0][7:0] admit_end;
-  logic [      7:0]      aw_word;
+  // One free word of host memory is followed for each ring, by its word
+  // address (bits [15:4] of the byte address, above which every ring address
+  // is zero). Its latest write by the ring must have returned OKAY, after the
+  // record that holds it was admitted, before head moves past it. Ring
+  // offsets are taken to the word through the ring's copies of base and size.
+  logic [RINGS-1:0][11:0] watch_word;
+  logic [RINGS-1:0][11:0] watch_first;
+  logic [RINGS-1:0]       watch_pending;  // the latest write of the word has no response yet
+  logic [RINGS-1:0][ 5:0] watch_ahead;  // responses due before that write's
+  logic [RINGS-1:0]       watch_written;  // the latest write returned OKAY
+  logic [RINGS-1:0]       watch_covered;
+  logic [RINGS-1:0]       watch_admitted;
+  logic [RINGS-1:0]       watch_published;
+  logic [RINGS-1:0][11:0] watch_offset;  // ring offset of the word
+  logic [RINGS-1:0]       watch_inside;
+  logic [RINGS-1:0][ 8:0] offset_mask;  // rings are 4 KB or 8 KB
+  logic [RINGS-1:0][ 8:0] head_word_q;
+  logic [RINGS-1:0][ 8:0] head_word;
+  logic [RINGS-1:0]       admit;
+  logic [RINGS-1:0][ 8:0] admit_start;
+  logic [RINGS-1:0][ 8:0] admit_end;
+  logic [      11:0]      aw_word;
 
   assign watch_word = watch_choice;
-  assign aw_word = m_axi_awaddr[11:4];
+  assign aw_word = m_axi_awaddr[15:4];
   assign admit[0] = u_dma.u_ring0.alloc_valid;
   assign admit[1] = u_dma.u_ring1.alloc_valid;
-  assign admit_start[0] = u_dma.u_ring0.alloc_start[7:0];
-  assign admit_start[1] = u_dma.u_ring1.alloc_start[7:0];
-  assign admit_end[0] = u_dma.u_ring0.alloc_end[7:0];
-  assign admit_end[1] = u_dma.u_ring1.alloc_end[7:0];
+  assign admit_start[0] = u_dma.u_ring0.alloc_start[8:0];
+  assign admit_start[1] = u_dma.u_ring1.alloc_start[8:0];
+  assign admit_end[0] = u_dma.u_ring0.alloc_end[8:0];
+  assign admit_end[1] = u_dma.u_ring1.alloc_end[8:0];
 
-  // A word lies in [first, end) of a ring of 256 words, the range wrapping at
-  // the ring end, and an empty range when first equals end.
-  function automatic logic in_range(logic [7:0] word, logic [7:0] first, logic [7:0] last);
-    logic [7:0] distance;
-    logic [7:0] span;
-    distance = word - first;
-    span = last - first;
+  // A ring offset lies in [first, end), the range wrapping at the ring end,
+  // and an empty range when first equals end
+  function automatic logic in_range(logic [8:0] offset, logic [8:0] first, logic [8:0] last,
+                                    logic [8:0] mask);
+    logic [8:0] distance;
+    logic [8:0] span;
+    distance = (offset - first) & mask;
+    span = (last - first) & mask;
     return distance < span;
   endfunction
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      head_word[r] = head[r][11:4];
-      watch_covered[r] = aw_fire && m_axi_awaddr[13:12] == 2'(r + 1)
-                       && aw_word <= watch_word[r] && watch_word[r] <= aw_word + 8'(m_axi_awlen);
-      watch_admitted[r] = admit[r] && in_range(watch_word[r], admit_start[r], admit_end[r]);
-      watch_published[r] = in_range(watch_word[r], head_word_q[r], head_word[r]);
+      head_word[r] = head[r][12:4];
+      offset_mask[r] = size_words[r][8] ? 9'h1FF : 9'h0FF;
+      watch_offset[r] = watch_word[r] - {ring_base[r][15:12], 8'b0};
+      watch_inside[r] = 28'(watch_offset[r]) < size_words[r];
+      watch_covered[r] = aw_fire && aw_ring == 1'(r) && m_axi_awaddr[AXI_ADDR_W-1:16] == '0
+          && aw_word <= watch_word[r] && 13'(watch_word[r]) <= 13'(aw_word) + 13'(m_axi_awlen);
+      watch_admitted[r] = admit[r] && watch_inside[r]
+          && in_range(watch_offset[r][8:0], admit_start[r], admit_end[r], offset_mask[r]);
+      watch_published[r] = watch_inside[r]
+          && in_range(watch_offset[r][8:0], head_word_q[r], head_word[r], offset_mask[r]);
     end
   end
 
@@ -628,6 +677,25 @@ module kfs_dma_formal
       for (int r = 0; r < RINGS; r++) begin
         if (CHECKED[r] && publish[r]) begin
           `KFS_SLOT_CHECK(b_okay && slot_ready[r]);
+        end
+      end
+
+      // Ring geometry. The copies follow the registers while the ring is
+      // idle and hold otherwise, so an active ring works on the registers.
+      for (int r = 0; r < RINGS; r++) begin
+        if (CHECKED[r] && rst_q) begin
+          `KFS_SLOT_CHECK(ring_enable[r] == host_enable_q[r]);
+          if (ring_idle_q[r]) begin
+            `KFS_SLOT_CHECK(size_words[r] == register_size_q[r] && ring_base[r] == register_base_q[r]);
+          end else begin
+            `KFS_SLOT_CHECK(size_words[r] == copy_size_q[r] && ring_base[r] == copy_base_q[r]);
+          end
+          if (ring_active[r]) begin
+            `KFS_SLOT_CHECK(size_words[r] == register_size_q[r] && ring_base[r] == register_base_q[r]);
+          end
+        end
+        if (CHECKED[r] && !rst_q) begin
+          `KFS_SLOT_CHECK(!ring_active[r] && !ring_enable[r]);
         end
       end
     end else begin
@@ -891,13 +959,15 @@ module kfs_dma_formal
               && error_state == ERR_NONE);
     end
     if (rst_n) begin
-      `KFS_CHAIN_CHECK(watch_tail_words < 28'd256);
       `KFS_CHAIN_CHECK(watch_length_words <= 21'(WORDS_MAX));
     end
     if (rst_n && rst_q) begin
       // Ring settings
+      `KFS_CHAIN_CHECK(watch_tail_words < register_size_q[WATCH_RING]);
       `KFS_CHAIN_CHECK(
-          size_words[WATCH_RING] == 28'd256 && ring_base[WATCH_RING] == 52'(WATCH_RING + 1));
+          (size_words[WATCH_RING] == 28'd256 || size_words[WATCH_RING] == 28'd512)
+              && (ring_base[WATCH_RING] == 52'(4 * WATCH_RING + 1)
+                  || ring_base[WATCH_RING] == 52'(4 * WATCH_RING + 3)));
 
       // Placement
       if (publish[WATCH_RING]) begin
@@ -1008,6 +1078,12 @@ module kfs_dma_formal
       // reached under every assumption of the record tasks
       cover (publish[WATCH_RING] && publish_next_ptr[WATCH_RING] == watch_slot
              && watch_done_q != 0);
+
+      // A record held across a base or size write is published in its own
+      // ring, and an idle ring given a size below its head starts again
+      cover (publish[WATCH_RING] && (size_words[WATCH_RING] != register_size_q[WATCH_RING]
+             || ring_base[WATCH_RING] != register_base_q[WATCH_RING]));
+      cover (ring_start[WATCH_RING] && head_words[WATCH_RING] >= size_words[WATCH_RING]);
 `endif
 
       // Record words
@@ -1070,7 +1146,9 @@ module kfs_dma_formal
           assert (watch_written[r]);
         end
         assert (head[r][3:0] == 4'd0);
-        assert (head[r] < 32'd4096);
+        if (!ring_idle[r]) begin
+          assert (28'(head[r][31:4]) < size_words[r]);
+        end
       end
 
       // Address channel

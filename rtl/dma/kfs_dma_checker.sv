@@ -728,20 +728,27 @@ module kfs_dma_checker
     assert property (@(posedge clk) disable iff (!rst_n) publish[r] |-> publish_span_ok[r]);
   end
 
-  // Each ring word is marked when a write of it returns OKAY, and unmarked
-  // when a record that holds it is admitted and when it is published. Every
-  // word that head passes must be marked.
-  logic [RINGS-1:0][31:0] ring_words;
-  bit                     written             [RINGS][int unsigned];
-  logic [RINGS-1:0]       published_unwritten;
-  logic [RINGS-1:0]       head_move_q;
-  logic [RINGS-1:0][27:0] head_before_q;
-  logic [RINGS-1:0]       admit;
-  logic [RINGS-1:0][27:0] admit_start;
-  logic [RINGS-1:0][27:0] admit_end;
+  // Each word of host memory is marked when a write of it returns OKAY, and
+  // unmarked when a record that holds it is admitted and when it is
+  // published. Every word that head passes must be marked. Ring offsets are
+  // turned into word addresses with the ring's own copies of base and size,
+  // for head those of the cycle in which it moved.
+  typedef logic [AXI_ADDR_W-5:0] word_address_t;
 
-  assign ring_words[0]  = {ring[0].size, 8'b0};
-  assign ring_words[1]  = {ring[1].size, 8'b0};
+  bit                                written             [RINGS][word_address_t];
+  logic [RINGS-1:0]                  published_unwritten;
+  logic [RINGS-1:0]                  head_move_q;
+  logic [RINGS-1:0][           27:0] head_before_q;
+  logic [RINGS-1:0][           27:0] head_size_q;
+  logic [RINGS-1:0][AXI_ADDR_W-1:12] head_base_q;
+  logic [RINGS-1:0]                  admit;
+  logic [RINGS-1:0][           27:0] admit_start;
+  logic [RINGS-1:0][           27:0] admit_end;
+
+  function automatic word_address_t word_address(logic [AXI_ADDR_W-1:12] base, int unsigned offset);
+    return {base, 8'b0} + word_address_t'(offset);
+  endfunction
+
   assign admit[0]       = kfs_dma.u_ring0.alloc_valid;
   assign admit[1]       = kfs_dma.u_ring1.alloc_valid;
   assign admit_start[0] = kfs_dma.u_ring0.alloc_start;
@@ -761,6 +768,8 @@ module kfs_dma_checker
       published_unwritten <= '0;
       head_move_q         <= '0;
       head_before_q       <= '0;
+      head_size_q         <= '0;
+      head_base_q         <= '0;
     end else begin
       published_unwritten <= '0;
       for (int r = 0; r < RINGS; r++) begin
@@ -768,28 +777,28 @@ module kfs_dma_checker
           for (
               int unsigned w = admit_start[r];
               w != admit_end[r];
-              w = (w + 1 == ring_words[r]) ? 0 : w + 1
+              w = (w + 1 == size_words[r]) ? 0 : w + 1
           ) begin
-            written[r].delete(w);
+            written[r].delete(word_address(ring_base[r], w));
           end
         end
         if (head_move_q[r]) begin
           for (
               int unsigned w = head_before_q[r];
               w != dma_ctrl_head[r][31:4];
-              w = (w + 1 == ring_words[r]) ? 0 : w + 1
+              w = (w + 1 == head_size_q[r]) ? 0 : w + 1
           ) begin
-            if (!written[r].exists(w)) begin
+            if (!written[r].exists(word_address(head_base_q[r], w))) begin
               published_unwritten[r] <= 1'b1;
             end
-            written[r].delete(w);
+            written[r].delete(word_address(head_base_q[r], w));
           end
         end
       end
       if (legal_response && !m_axi_bresp[1]) begin
         for (int unsigned i = 0; i <= response_tags[0].len; i++) begin
-          written[response_tags[0].ring][32'((response_tags[0].addr
-              - {ring[response_tags[0].ring].base, 12'b0}) >> 4) + i] = 1'b1;
+          written[response_tags[0].ring][word_address_t'(response_tags[0].addr >> 4)
+              + word_address_t'(i)] = 1'b1;
         end
       end
 
@@ -817,7 +826,56 @@ module kfs_dma_checker
       end
       head_move_q   <= head_move;
       head_before_q <= {dma_ctrl_head[1][31:4], dma_ctrl_head[0][31:4]};
+      head_size_q   <= size_words;
+      head_base_q   <= ring_base;
     end
+  end
+
+  // RING GEOMETRY
+  // The copies of base and size follow the registers one cycle later while
+  // the ring is idle, and hold from its start until it is idle again. The
+  // registers refuse base and size while enable is set, so an active ring
+  // works on the values they hold.
+  logic [RINGS-1:0]                  register_enable_q;
+  logic [RINGS-1:0][           27:0] register_size_q;
+  logic [RINGS-1:0][AXI_ADDR_W-1:12] register_base_q;
+  logic [RINGS-1:0][           27:0] copy_size_q;
+  logic [RINGS-1:0][AXI_ADDR_W-1:12] copy_base_q;
+  logic [RINGS-1:0]                  enable_followed;
+  logic [RINGS-1:0]                  geometry_followed;  // copies equal the registers before
+  logic [RINGS-1:0]                  geometry_kept;  // copies unchanged
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RINGS; r++) begin
+      register_enable_q[r] <= ring[r].enable;
+      register_size_q[r]   <= {ring[r].size, 8'b0};
+      register_base_q[r]   <= ring[r].base;
+    end
+    copy_size_q <= size_words;
+    copy_base_q <= ring_base;
+  end
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      enable_followed[r] = ring_enable[r] == register_enable_q[r];
+      geometry_followed[r] = size_words[r] == register_size_q[r]
+          && ring_base[r] == register_base_q[r];
+      geometry_kept[r] = size_words[r] == copy_size_q[r] && ring_base[r] == copy_base_q[r];
+    end
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_geometry
+    a_enable_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> enable_followed[r]);
+
+    a_geometry_follow :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_idle[r] |=> geometry_followed[r]);
+
+    a_geometry_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !ring_idle[r] |=> geometry_kept[r]);
+
+    a_geometry_active :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_active[r] |-> geometry_followed[r]);
   end
 
   // ARBITRATION

@@ -79,16 +79,12 @@ module kfs_dma_ring
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_words_q  <= '0;
       tail_words_q  <= '0;
-      base_q        <= '0;
       enable_q      <= 1'b0;
       irq_count_q   <= '0;
       irq_timeout_q <= '0;
     end else begin
-      ring_words_q  <= {cfg.size, 8'b0};
       tail_words_q  <= cfg.tail[31:4];
-      base_q        <= cfg.base;
       enable_q      <= cfg.enable;
       irq_count_q   <= cfg.irq_count;
       irq_timeout_q <= cfg.irq_timeout;
@@ -309,6 +305,25 @@ module kfs_dma_ring
         REC_DONE:   if (!error_hold) recovery_q <= REC_NORMAL;
         default:    recovery_q <= REC_NORMAL;
       endcase
+    end
+  end
+
+  // RING GEOMETRY
+  // Base and size are taken only while the ring is inactive and holds no
+  // record. A record admitted before a base or size write then finishes in
+  // the ring it was admitted to, and a ring start, which needs the same
+  // condition, always loads the copy in its own cycle.
+  logic geometry_load;
+
+  assign geometry_load = !active_q && slots_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_words_q <= '0;
+      base_q       <= '0;
+    end else if (geometry_load) begin
+      ring_words_q <= {cfg.size, 8'b0};
+      base_q       <= cfg.base;
     end
   end
 

@@ -39,7 +39,9 @@ logic [RINGS-1:0][27:0] record_start;
 logic [RINGS-1:0][27:0] reserve_words;
 logic [RINGS-1:0] reserve_reload;  // free space being recomputed
 logic [RINGS-1:0][27:0] head_words;
-logic [RINGS-1:0][27:0] size_words;
+logic [RINGS-1:0] ring_enable;  // the ring's copy of enable
+logic [RINGS-1:0] ring_active;
+logic [RINGS-1:0][27:0] size_words;  // the ring's own copies of size and base
 logic [RINGS-1:0][AXI_ADDR_W-1:12] ring_base;
 logic [RINGS-1:0][2:0] burst_state;
 logic [RINGS-1:0][2:0] recovery_state;
@@ -70,6 +72,8 @@ logic [RINGS-1:0][AXI_ADDR_W-1:0] burst_addr;
   assign reserve_words[R] = RING.u_ingest.reserve_q; \
   assign reserve_reload[R] = RING.u_ingest.reload_busy; \
   assign head_words[R] = RING.head_q; \
+  assign ring_enable[R] = RING.enable_q; \
+  assign ring_active[R] = RING.active_q; \
   assign size_words[R] = RING.ring_words_q; \
   assign ring_base[R] = RING.base_q; \
   assign burst_state[R] = RING.burst_q; \
@@ -113,6 +117,7 @@ logic [RINGS-1:0][      4:0] slot_first_offset;
 logic [RINGS-1:0][SLOTS-1:0] live_slots;  // slots whose last burst must be in flight
 logic [RINGS-1:0]            slot_chain_ok;
 logic [RINGS-1:0]            publish_span_ok;
+logic [RINGS-1:0]            ring_idle;  // inactive with no record held, so the copies follow
 
 always_comb begin
   for (int r = 0; r < RINGS; r++) begin
@@ -122,6 +127,7 @@ always_comb begin
 
     issued_slots[r] = issue_ptr[r] - publish_ptr[r];
     allocated_slots[r] = alloc_ptr[r] - publish_ptr[r];
+    ring_idle[r] = !ring_active[r] && allocated_slots[r] == 0;
     pending[r] = burst_last[r] && header_phase[r]
                && (burst_state[r] == BURST_CALC || burst_state[r] == BURST_FORM);
 
@@ -171,7 +177,9 @@ always_comb begin
     // taking no space, and R is the end of the last. The discard of a
     // recovery frees slots without moving head, and the reload then moves R.
     // A ring whose size is still zero, in the cycle after reset, is skipped.
-    slot_chain_ok[r] = size_words[r] == 0 || head_words[r] < size_words[r];
+    // Head lies inside the ring only while the ring is active or holds
+    // records, because an idle ring may take a size below its head.
+    slot_chain_ok[r] = size_words[r] == 0 || ring_idle[r] || head_words[r] < size_words[r];
     for (int i = 0; i < SLOTS; i++) begin
       logic [3:0] index;
       logic [3:0] previous;

@@ -2,7 +2,7 @@
 set -uo pipefail
 cd "$(dirname "$0")/../../.."
 
-build=build/dma
+build=${DMA_BUILD:-build/dma}
 mkdir -p "${build}"
 log2_points=${LOG2_POINTS:-10}
 pkg=${KFS_PKG:-rtl/common/kfs_pkg.sv}
@@ -64,6 +64,9 @@ run "${log2_points}" presented_halt 23
 run "${log2_points}" irq_settings 15
 run "${log2_points}" axi_error 8
 run "${log2_points}" reset 9
+run "${log2_points}" geometry_held 26
+run "${log2_points}" geometry_early 27
+run "${log2_points}" size_below_head 28
 run 14 throughput 10
 run 14 throughput 12
 

@@ -139,6 +139,18 @@ module tb_dma;
   longint unsigned reset_at = 0;
   int unsigned irq_count_setting[RINGS] = '{3, 5};
   int unsigned irq_timeout_setting[RINGS] = '{3000, 0};
+  bit sequence_running = 1'b0;  // a scenario task still drives a ring
+
+  // Held records across a new geometry. While a ring drains the records it
+  // held when its base and size were rewritten, the host reads one record
+  // from the old ring per publication and writes no tail, because the tail
+  // register already holds the new ring's tail.
+  bit draining[RINGS] = '{1'b0, 1'b0};
+  longint unsigned drain_tail[RINGS] = '{0, 0};  // host read offset in the old ring
+  int unsigned drain_publications[RINGS] = '{0, 0};
+  int unsigned drained_records[RINGS] = '{0, 0};
+  bit tail_write[RINGS] = '{1'b0, 1'b0};  // the host writes tail_write_value once
+  longint unsigned tail_write_value[RINGS];
 
   // Refused start beats. The test predicts every drop of a ring, so each drop
   // pulse is checked to its cycle and each header to its drop count.
@@ -455,7 +467,7 @@ module tb_dma;
       return;
     end
     offset      = addr - ring_base[r];
-    tail        = ring[r].tail;
+    tail        = draining[r] ? drain_tail[r] : ring[r].tail;
     head_offset = head[r];
     if (tail <= head_offset) begin
       if (offset >= tail && offset < head_offset)
@@ -740,6 +752,12 @@ module tb_dma;
   endfunction
 
   always @(posedge clk) begin
+    for (int r = 0; r < RINGS; r++) begin
+      if (tail_write[r]) begin
+        tail_write[r] = 1'b0;
+        host_tail[r] <= 32'(tail_write_value[r]);
+      end
+    end
     if (host_restart) begin
       host_restart = 1'b0;
       for (int r = 0; r < RINGS; r++) begin
@@ -749,7 +767,17 @@ module tb_dma;
       end
     end else if (rst_n && !in_reset && cycle > 10) begin
       for (int r = 0; r < RINGS; r++) begin
-        if (!host_hold[r] && cycle >= host_hold_until[r] && cycle >= next_consume[r]
+        if (draining[r]) begin
+          if (published_event[r]) drain_publications[r]++;
+          if (drain_publications[r] != 0) begin
+            longint unsigned words;
+            words = consume(r);
+            tail_offset[r] = (tail_offset[r] + words * 16) % ring_size[r];
+            drain_tail[r] = tail_offset[r];
+            drain_publications[r]--;
+            drained_records[r]++;
+          end
+        end else if (!host_hold[r] && cycle >= host_hold_until[r] && cycle >= next_consume[r]
             && head[r] != tail_offset[r]) begin
           longint unsigned words;
           words = consume(r);
@@ -1290,6 +1318,25 @@ module tb_dma;
         expect_drops      = 1'b1;
         max_cycles        = 800000;
       end
+      "geometry_held", "geometry_early": begin
+        ring_size        = '{262144, 65536};
+        ring_base        = '{64'h1000_0000, 64'h2007_0000};
+        records_per_ring = '{60, 30};
+        beats_max        = '{8, 40};
+        record_gap_max   = '{600, 200};
+        latency_min      = 100;
+        latency_max      = 400;
+        max_cycles       = 600000;
+        sequence_running = 1'b1;
+      end
+      "size_below_head": begin
+        ring_size        = '{65536, 8192};
+        ring_base        = '{64'h1000_0000, 64'h0000_0000_8000_1000};
+        records_per_ring = '{8, 60};
+        beats_max        = '{8, 40};
+        record_gap_max   = '{300, 600};
+        sequence_running = 1'b1;
+      end
       "reset": begin
         records_per_ring = '{60, 120};
         beats_max        = '{8, 40};
@@ -1333,12 +1380,15 @@ module tb_dma;
     fork
       begin
         if (test_name == "irq_settings") irq_settings_sequence();
+        else if (test_name == "size_below_head") size_below_head_sequence();
         else if (refused_test) refused_source(0);
         else if (full_rate) rate_source(0);
         else random_source(0);
       end
       begin
         if (test_name == "irq_settings");
+        else if (test_name inside {"geometry_held", "geometry_early"})
+          geometry_held_sequence(test_name == "geometry_early");
         else if (refused_test) refused_source(1);
         else if (full_rate) rate_source(1);
         else random_source(1);
@@ -1352,7 +1402,8 @@ module tb_dma;
     join_none
 
     // Run until the sources finish and every response and record has settled
-    while (!(sources_done[0] && sources_done[1]) || (test_name == "irq_settings" && !irq_sequence_done)) begin
+    while (!(sources_done[0] && sources_done[1]) || (test_name == "irq_settings" && !irq_sequence_done)
+           || sequence_running) begin
       @(posedge clk);
       if (cycle > max_cycles) break;
     end
@@ -1459,6 +1510,173 @@ module tb_dma;
     set_irq(1, 0, 0, w);
     expect_irq(1, w, w + 2, "count written 0");
     irq_sequence_done = 1'b1;
+  endtask
+
+  // RING GEOMETRY CHANGED WHILE DISABLED
+  // Cycles in which ring r has no burst on the bus and has published nothing
+  task automatic wait_ring_quiet(int unsigned r, longint unsigned cycles);
+    longint unsigned quiet = 0;
+    while (quiet < cycles && cycle <= max_cycles) begin
+      @(posedge clk);
+      if (ring_outstanding[r] != 0 || published_event[r] || drain_publications[r] != 0
+          || (!draining[r] && head[r] != tail_offset[r]))
+        quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  // Restart ring r at a tail while it holds nothing
+  task automatic restart_at(int unsigned r, longint unsigned tail);
+    host_hold[r] = 1'b1;
+    @(posedge clk);
+    ring_setup[r].enable <= 1'b0;
+    repeat (4) @(posedge clk);
+    tail_offset[r] = tail;
+    tail_write_value[r] = tail;
+    tail_write[r] = 1'b1;
+    repeat (4) @(posedge clk);
+    ring_setup[r].enable <= 1'b1;
+    repeat (6) @(posedge clk);
+    if (head[r] != tail) fail($sformatf("ring %0d started at %h, expected %h", r, head[r], tail));
+    host_hold[r] = 1'b0;
+  endtask
+
+  // Records of ring 1 wait in the FIFO behind a low AWREADY while the host
+  // disables the ring and writes a new base, size and tail. They must finish
+  // in the ring they were admitted to, the first of them across the old ring
+  // end, and the next ring start must take the new geometry. With
+  // enable_early the host sets enable again before the held records are
+  // published, so the ring start waits for them.
+  task automatic geometry_held_sequence(bit enable_early);
+    localparam int unsigned R = 1;
+    localparam longint unsigned NEW_BASE = 64'h3000_9000;
+    localparam longint unsigned NEW_SIZE = 64'h2000;
+    localparam longint unsigned NEW_TAIL = 64'h1E80;
+    int unsigned     splits;
+    longint unsigned old_end;
+
+    // Records in the old ring, then shorter ones until head is at most 600
+    // bytes before its end
+    restart_at(R, 64'hE000);
+    records_per_ring[R] = 6;
+    random_source(R);
+    wait_ring_quiet(R, 600);
+    while (ring_size[R] - head[R] > 600 && cycle <= max_cycles) begin
+      longint beats = (longint'(ring_size[R] - head[R]) - HEADER_BYTES - 500) / 16;
+      if (beats < 1) beats = 1;
+      if (beats > 40) beats = 40;
+      send_record(R, make_record(R, int'(beats)), beat_gap_percent[R], 1);
+      wait_ring_quiet(R, 600);
+    end
+
+    // Long records admitted behind a low AWREADY, with the host caught up
+    aw_stall_from = cycle;
+    aw_stall_to = '1;
+    records_per_ring[R] = 4;
+    beats_min[R] = 30;
+    record_gap_max[R] = 20;
+    random_source(R);
+    wait_ring_quiet(R, 600);
+
+    // Disable, then the new geometry in later accesses
+    draining[R] = 1'b1;
+    drain_tail[R] = tail_offset[R];
+    old_end = tail_offset[R];
+    @(posedge clk);
+    ring_setup[R].enable <= 1'b0;
+    repeat (4) @(posedge clk);
+    ring_setup[R].base <= NEW_BASE[AXI_ADDR_W-1:12];
+    repeat (2) @(posedge clk);
+    ring_setup[R].size <= 20'(NEW_SIZE >> 12);
+    repeat (2) @(posedge clk);
+    tail_write_value[R] = NEW_TAIL;
+    tail_write[R] = 1'b1;
+    if (enable_early) begin
+      repeat (2) @(posedge clk);
+      ring_setup[R].enable <= 1'b1;
+    end
+
+    // The held records keep the ring from starting
+    repeat (300) begin
+      @(posedge clk);
+      if (head[R] != old_end) fail($sformatf("ring %0d head moved with AWREADY low", R));
+    end
+
+    // Release the bus and let the held records finish in the old ring
+    aw_stall_to = cycle;
+    wait_ring_quiet(R, 2000);
+    $display("note @%0d: ring %0d published %0d held records in the old ring, from %h to %h",
+             cycle, R, drained_records[R], old_end, tail_offset[R]);
+    if (drained_records[R] == 0) fail($sformatf("ring %0d held no record across the rewrite", R));
+    if (tail_offset[R] >= old_end)
+      fail($sformatf("ring %0d held records did not cross the old ring end", R));
+    if (!enable_early) begin
+      if (head[R] != tail_offset[R])
+        fail($sformatf(
+             "ring %0d head %h after the held records, expected %h", R, head[R], tail_offset[R]));
+      @(posedge clk);
+      ring_setup[R].enable <= 1'b1;
+      repeat (6) @(posedge clk);
+    end
+    if (head[R] != NEW_TAIL)
+      fail($sformatf("ring %0d started at %h, expected the new tail %h", R, head[R], NEW_TAIL));
+
+    // Records in the new ring
+    ring_base[R]        = NEW_BASE;
+    ring_size[R]        = NEW_SIZE;
+    tail_offset[R]      = NEW_TAIL;
+    next_consume[R]     = cycle;
+    draining[R]         = 1'b0;
+    splits              = split_ring_end;
+    records_per_ring[R] = 30;
+    beats_min[R]        = 1;
+    record_gap_max[R]   = 200;
+    random_source(R);
+    wait_ring_quiet(R, 2000);
+    if (split_ring_end == splits) fail($sformatf("ring %0d no burst ended at the new ring end", R));
+    sequence_running = 1'b0;
+  endtask
+
+  // Ring 0 starts at a tail of 0xC000 in 64 KB and publishes records, so
+  // head lies above 0xA000. Disabled and idle, it takes a size of 0xA000,
+  // below head, and a new tail, and must start at that tail.
+  task automatic size_below_head_sequence();
+    localparam int unsigned R = 0;
+    localparam longint unsigned FIRST_TAIL = 64'hC000;
+    localparam longint unsigned NEW_SIZE = 64'hA000;
+    localparam longint unsigned NEW_TAIL = 64'h9C00;
+    int unsigned splits;
+
+    restart_at(R, FIRST_TAIL);
+    random_source(R);
+    wait_ring_quiet(R, 1000);
+    if (head[R] < NEW_SIZE) fail($sformatf("ring %0d head %h not above the new size", R, head[R]));
+
+    // Size below head while the ring is disabled and holds nothing
+    host_hold[R] = 1'b1;
+    @(posedge clk);
+    ring_setup[R].enable <= 1'b0;
+    repeat (4) @(posedge clk);
+    ring_setup[R].size <= 20'(NEW_SIZE >> 12);
+    repeat (20) @(posedge clk);
+    ring_size[R] = NEW_SIZE;
+    tail_offset[R] = NEW_TAIL;
+    tail_write_value[R] = NEW_TAIL;
+    tail_write[R] = 1'b1;
+    repeat (4) @(posedge clk);
+    ring_setup[R].enable <= 1'b1;
+    repeat (6) @(posedge clk);
+    if (head[R] != NEW_TAIL)
+      fail($sformatf("ring %0d started at %h, expected the new tail %h", R, head[R], NEW_TAIL));
+    host_hold[R] = 1'b0;
+
+    // Records from the new tail, across the new ring end
+    splits = split_ring_end;
+    records_per_ring[R] = 20;
+    random_source(R);
+    wait_ring_quiet(R, 1000);
+    if (split_ring_end == splits) fail($sformatf("ring %0d no burst ended at the new ring end", R));
+    sequence_running = 1'b0;
   endtask
 
   // Reset in mid-traffic, then the host starts both rings again
