@@ -398,6 +398,14 @@ package kfs_tb_pkg;
       event_due.delete();
     endfunction
 
+    // A ring start adds its geometry, and earlier ones stay, so records that
+    // finish at an old base and size are still inside a window
+    function void add_window(longint base, longint size);
+      foreach (window_base[i]) if (window_base[i] == base && window_size[i] == size) return;
+      window_base.push_back(base);
+      window_size.push_back(size);
+    endfunction
+
     function bit in_window(longint address, longint bytes);
       for (int i = 0; i < window_base.size(); i++)
       if (address >= window_base[i] && address + bytes <= window_base[i] + window_size[i]) return 1;
@@ -419,7 +427,8 @@ package kfs_tb_pkg;
         tb_error($sformatf(
                  "AXI burst 0x%0h len %0d crosses a 4 KB boundary", burst.address, burst.length));
       if (!in_window(burst.address, bytes))
-        tb_error($sformatf("AXI burst 0x%0h len %0d outside both rings", burst.address, burst.length
+        tb_error($sformatf(
+                 "AXI burst 0x%0h len %0d outside every ring started", burst.address, burst.length
                  ));
     endfunction
 
@@ -1098,17 +1107,21 @@ package kfs_tb_pkg;
 
   // HOST SOFTWARE MODEL
   class kfs_host;
-    kfs_apb_host   apb;
-    kfs_axi_slave  axi;
+    kfs_apb_host apb;
+    kfs_axi_slave axi;
     kfs_scoreboard scoreboard;
-    longint        base        [RINGS];
-    longint        size        [RINGS];
-    longint        consumed    [RINGS];  // offset of the next record to read
-    longint        tail        [RINGS];  // last value written to the tail register
-    longint        hold_until                                                       = -1;
-    longint        head_changes                                                     = 0;
-    longint        last_head   [RINGS];
-    bit            verbose                                                          = 0;
+    longint base[RINGS];
+    longint size[RINGS];
+    longint consumed[RINGS];  // offset of the next record to read
+    longint tail[RINGS];  // last value written to the tail register
+    bit enabled[RINGS];  // enable bit as last written
+    longint base_written[RINGS];  // BASE and SIZE as last written, taken at a ring start
+    longint size_written[RINGS];
+    longint started[RINGS];  // cycle of the last enable write that started the ring
+    longint hold_until = -1;
+    longint head_changes = 0;
+    longint last_head[RINGS];
+    bit verbose = 0;
 
     function new(kfs_apb_host apb_host, kfs_axi_slave axi_slave, kfs_scoreboard board);
       apb = apb_host;
@@ -1119,9 +1132,54 @@ package kfs_tb_pkg;
 
     function void restart();
       for (int r = 0; r < RINGS; r++) begin
-        consumed[r]  = 0;
-        tail[r]      = 0;
-        last_head[r] = 0;
+        consumed[r]     = 0;
+        tail[r]         = 0;
+        last_head[r]    = 0;
+        enabled[r]      = 0;
+        base_written[r] = 0;
+        size_written[r] = 0;
+        started[r]      = -1;
+      end
+    endfunction
+
+    // RING REGISTER WRITES
+    // Accepted scenario writes to the ring registers. Records keep the base
+    // and size they were admitted with, so the host reads at the geometry of
+    // the last ring start until the next enable, which starts the ring empty
+    // at the tail last written.
+    function void register_write(logic [APB_ADDR_W-1:0] address, logic [APB_DATA_W-1:0] data,
+                                 logic [3:0] strobe, longint cycle);
+      for (int r = 0; r < RINGS; r++) begin
+        logic [APB_DATA_W-1:0] value;
+        logic [APB_ADDR_W-1:0] offset = address - ring_register(r, '0);
+        if (address < ring_register(r, '0) || offset >= RING_BLOCK_STRIDE) continue;
+        case (offset)
+          RING_CONTROL: value = 32'(enabled[r]);
+          RING_BASE_LO: value = base_written[r][31:0];
+          RING_BASE_HI: value = base_written[r][63:32];
+          RING_SIZE:    value = size_written[r][31:0];
+          RING_TAIL:    value = tail[r][31:0];
+          default:      return;
+        endcase
+        for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
+        case (offset)
+          RING_BASE_LO: base_written[r][31:0] = {value[31:12], 12'h000};
+          RING_BASE_HI: base_written[r][63:32] = value;
+          RING_SIZE:    size_written[r] = longint'({value[31:12], 12'h000});
+          RING_TAIL:    tail[r] = longint'({value[31:4], 4'h0});
+          RING_CONTROL: begin
+            if (value[0] && !enabled[r]) begin
+              base[r]      = base_written[r];
+              size[r]      = size_written[r];
+              consumed[r]  = tail[r];
+              last_head[r] = tail[r];
+              started[r]   = cycle;
+              axi.add_window(base[r], size[r]);
+            end
+            enabled[r] = value[0];
+          end
+          default:      ;
+        endcase
       end
     endfunction
 
@@ -1197,6 +1255,8 @@ package kfs_tb_pkg;
       bit slverr;
       for (int r = 0; r < RINGS; r++) begin
         if (size[r] == 0) continue;
+        // head reads the new tail from the third cycle after the enable access
+        if (started[r] >= 0 && cycle < started[r] + 4) continue;
         apb.read(ring_head_address(r), value, slverr);
         if (slverr) tb_error($sformatf("ring %0d: head read answered PSLVERR", r));
         if (value >= size[r] || value[3:0] != 0) begin
@@ -1208,7 +1268,8 @@ package kfs_tb_pkg;
         if (value != last_head[r]) head_changes++;
         last_head[r] = value;
         consume(r, value, cycle);
-        if ((hold_until < 0 || cycle >= hold_until) && tail[r] != consumed[r]) begin
+        // A disabled ring's tail matters only at its next start, which the scenario sets
+        if (enabled[r] && (hold_until < 0 || cycle >= hold_until) && tail[r] != consumed[r]) begin
           apb.write(ring_tail_address(r), 32'(consumed[r]), slverr);
           if (slverr) tb_error($sformatf("ring %0d: tail write answered PSLVERR", r));
           tail[r] = consumed[r];
@@ -1424,6 +1485,8 @@ package kfs_tb_pkg;
     // PPS checker
     longint period;
     longint tolerance;
+    longint tolerance_next;
+    longint tolerance_due;  // cycle a written tolerance acts from, -1 for none
     bit locked;
     bit have_reference;
     longint reference;
@@ -1543,6 +1606,7 @@ package kfs_tb_pkg;
       commit_closed = 0;
       period = 0;
       tolerance = 0;
+      tolerance_due = -1;
       locked = 0;
       have_reference = 0;
       good = 0;
@@ -1556,8 +1620,21 @@ package kfs_tb_pkg;
       bit rising = pps_1 === 1'b1 && pps_2 !== 1'b1;
       pps_2 = pps_1;
       pps_1 = pin;
+      if (now == tolerance_due) begin
+        tolerance = tolerance_next;
+        tolerance_due = -1;
+      end
       if (period == 0) return events;
       if (locked) begin
+        // The window ends at or past reference + P + T, where an edge is still
+        // good. An edge lies past the end only in the cycle a lowered tolerance
+        // acts, and the missing decision comes first, so that edge is measured
+        // against the moved reference.
+        if (now - reference > period + tolerance
+            || (!rising && now - reference == period + tolerance)) begin
+          events[2] = 1;
+          reference += period;
+        end
         if (rising) begin
           if (now - reference >= period - tolerance) begin
             events[0] = 1;
@@ -1565,9 +1642,6 @@ package kfs_tb_pkg;
           end else begin
             events[1] = 1;
           end
-        end else if (now == reference + period + tolerance) begin
-          events[2] = 1;
-          reference += period;
         end
         return events;
       end
@@ -1808,7 +1882,10 @@ package kfs_tb_pkg;
             have_reference = 0;
             good = 0;
           end
-          16'h0504: tolerance = longint'(in.data[15:0]);
+          16'h0504: begin
+            tolerance_next = longint'(in.data[15:0]);
+            tolerance_due  = now + 2;
+          end
           default:  ;
         endcase
       end

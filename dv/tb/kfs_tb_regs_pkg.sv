@@ -12,6 +12,8 @@ package kfs_tb_regs_pkg;
   localparam logic [APB_ADDR_W-1:0] RING_BLOCK_STRIDE = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] RING_CONTROL = 16'h0000;
   localparam logic [APB_ADDR_W-1:0] RING_BASE_LO = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] RING_BASE_HI = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] RING_SIZE = 16'h000C;
   localparam logic [APB_ADDR_W-1:0] RING_TAIL = 16'h0010;
   localparam logic [APB_ADDR_W-1:0] RING_HEAD = 16'h0014;
 

@@ -330,6 +330,8 @@ module kfs_tb_top
       apb.write_strobe = lines[i].strobe;
       apb.transfer(lines[i].write, lines[i].address, lines[i].data, rdata, slverr, timed_out);
       apb.write_strobe = 4'hF;
+      if (lines[i].write && !slverr && !timed_out)
+        host.register_write(lines[i].address, lines[i].data, lines[i].strobe, pins_if.cycle);
       apb.release_bus();
       apb.scenario_completions++;
       apb_lines_played++;

@@ -307,6 +307,8 @@ def _run_case(case, sizes):
     if uses_search(plan, stats['search']):
         stats['candidates_dropped'] = registers.finish(cycles)
     host = dict(case['host'])
+    host['ring_changes'] = plan.ring_changes
+    host['points'] = sizes.points
     if host['tail_policy'].startswith('hold_until_cycle'):
         host['tail_policy'] = 'hold_until_cycle %d' % (int(host['tail_policy'].split()[1])
                                                       + plan.offset)

@@ -19,6 +19,7 @@ WARM_UP_DRAIN = 9
 FILTERBANK_TAIL_RECORD = 15
 FILTERBANK_TAIL_OPEN = 9
 FILTERBANK_TAIL_OFF = 6
+RING_RESET = {'enable': 0, 'base_lo': 0, 'base_hi': 0, 'size': 0, 'tail': 0}
 
 STATUS_RUN_ACTIVE = 1 << 0
 STATUS_START_PENDING = 1 << 1
@@ -423,6 +424,9 @@ def _plan(case, sizes, idles, polls):
     result.stats_clears = []
     result.held = []   # STARTs held while the chain drains
     result.polls = {}   # poll name: whether each of its reads found the bit set
+    # ring starts and stops: (access, ring, geometry as (base, size, tail), or None for a stop)
+    result.ring_changes = []
+    rings = [dict(RING_RESET) for _ in (0, 1)]
     shadow = dict(regs.RESET_CFG)
     live = dict(regs.RESET_LIVE)
     windows = Windows(sizes.points)
@@ -774,6 +778,9 @@ def _plan(case, sizes, idles, polls):
             return False
         if 'table_data' in kinds and windows.refuses(decoded[0][1], True):
             return True
+        if 'ring' in kinds and decoded[0][2] in ('base_lo', 'base_hi', 'size'):
+            # the geometry never changes while the enable bit is set
+            return True if rings[decoded[0][1]]['enable'] else None
         if 'curve_count' in kinds or ('table_data' in kinds and decoded[0][1] == 'curve'):
             # the curve and its count change only while the chain is stopped and idle
             return strobe or not stopped_idle(access)
@@ -827,6 +834,10 @@ def _plan(case, sizes, idles, polls):
             shadow = dict(regs.RESET_CFG)
             live = dict(regs.RESET_LIVE)
             windows.reset()
+            for ring, setting in enumerate(rings):
+                if setting['enable']:
+                    result.ring_changes.append((cycle, ring, None))
+                setting.update(RING_RESET)
             result.align_changes.append((cycle, 0))
             result.events.append(('reset', cycle))
         if entry[1] == 'R' and regs.table_of(entry[2]) is not None:
@@ -885,6 +896,14 @@ def _plan(case, sizes, idles, polls):
                 windows.set_index(payload[0], payload[1])
             elif kind == 'curve_count':
                 state['curve_count'] = payload[0]
+            elif kind == 'ring':
+                ring, field, value = payload
+                setting = rings[ring]
+                if field == 'enable' and value != setting['enable']:
+                    base = setting['base_lo'] | (setting['base_hi'] << 32)
+                    result.ring_changes.append(
+                        (access, ring, (base, setting['size'], setting['tail']) if value else None))
+                setting[field] = value
             elif kind == 'table_data':
                 table_running_check(access, payload[0], True)
                 windows.write(payload[0], payload[1])

@@ -21,9 +21,25 @@ def fifo_words(ring, points):
     return max(5 * points // 128, 64) if ring == 0 else max(points // 128, 128)
 
 
-def stall_fate(item, ring, words, stalls, publish):
+def stall_held(item, ring, words, begin, earlier, points):
+    """Whether a stall from cycle begin certainly leaves the record whole. A record
+    that has ended before the stall has its header slot, and so has the first one to
+    end after it, because at most the record before it still waits for the bus there.
+    Both need a FIFO that holds two payloads. earlier gives the end cycles of the two
+    records before it on its ring, and every end cycle is a bound from above."""
+    if 2 * (words - 8) > fifo_words(ring, points):
+        return False
+    previous, before = earlier
+    if item['end_cycle'] <= begin:
+        return True
+    return previous is not None and previous <= begin \
+        and (before is None or before <= begin - HEADER_WAIT)
+
+
+def stall_fate(item, ring, words, stalls, publish, earlier=(None, None), points=None):
     """'abort' when an AXI stall certainly overflows the record's FIFO, 'unsure' when
-    it comes between the record's first beat and its publication, None otherwise."""
+    it comes between the record's first beat and its publication and may cut the
+    record, 'held' when it only delays the publication, None otherwise."""
     fate = None
     for begin, length in stalls:
         end = begin + length
@@ -35,8 +51,38 @@ def stall_fate(item, ring, words, stalls, publish):
             if (words - 8) * length // span >= 2 * fifo_words(ring, points):
                 return 'abort'
         if item['start_cycle'] - 600 <= end and begin <= publish + 600:
-            fate = 'unsure'
+            if points is not None and stall_held(item, ring, words, begin, earlier, points):
+                fate = fate or 'held'
+            else:
+                fate = 'unsure'
     return fate
+
+
+def ring_stretches(changes, ring):
+    """Active stretches of a ring from its starts and stops: [start, stop or None, size]."""
+    out = []
+    for access, which, geometry in changes:
+        if which != ring:
+            continue
+        if geometry is not None:
+            out.append([access, None, geometry[1]])
+        elif out and out[-1][1] is None:
+            out[-1][1] = access
+    return out
+
+
+def ring_state(stretches, cycle):
+    """The stretch active in a cycle (None when the ring is inactive) and whether a
+    ring start or stop lies near it."""
+    active = None
+    near = False
+    for stretch in stretches:
+        start, stop, _ = stretch
+        if start <= cycle and (stop is None or cycle < stop):
+            active = stretch
+        near = near or abs(cycle - start) < RING_CHANGE_MARGIN \
+            or (stop is not None and abs(cycle - stop) < RING_CHANGE_MARGIN)
+    return active, near
 
 
 # margin of the estimated first and last beat of a record at the DMA input
@@ -47,6 +93,10 @@ FAULT_DRAIN = 300
 FAULT_GAP = 48
 # longest the burst that a fault answers takes from its AW to its response
 FAULT_BURST = 400
+# longest a completed header waits for the bus outside a stall
+HEADER_WAIT = 128
+# a record that begins this close to a ring start or stop may fall on either side
+RING_CHANGE_MARGIN = 200
 
 
 def fault_latest(request, latency):
@@ -102,6 +152,17 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
     used = 0
     out = []
     before_reset = True
+    # without ring writes in the plan the ring runs from the setup with the host's size
+    stretches = ring_stretches(host.get('ring_changes', [(-1, ring, (0, size_words * 16, 0))]),
+                               ring)
+    current = None
+    held_until = None
+    last_publish = None
+    ends = [item['end_cycle'] for item in stream if item['kind'] == 'record']
+    earlier = {}
+    for index, item in enumerate(item for item in stream if item['kind'] == 'record'):
+        earlier[id(item)] = (ends[index - 1] if index >= 1 else None,
+                             ends[index - 2] if index >= 2 else None)
     for item in stream:
         if reset_at is not None and item['start_cycle'] < reset_at + 1000:
             if not host.get('list_before_reset') or item['kind'] == 'abort' \
@@ -128,7 +189,24 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
         publish = item['end_cycle'] + words + latency + 500
         if item['start_cycle'] > cycles or publish > cycles + margin:
             continue
-        certain = publish < cycles - 500
+        stretch, near = ring_state(stretches, item['start_cycle'])
+        if stretch is None and not near:
+            # an inactive ring drops every record that begins
+            drops += 1
+            if dropped is not None:
+                dropped[ring] += 1
+            continue
+        if stretch is not None and stretch is not current:
+            # a ring start waits for the records of the stretch before it to go
+            if current is not None:
+                held_until = last_publish
+            current = stretch
+            used = 0
+        if stretch is not None:
+            size_words = stretch[2] // 16
+        certain = publish < cycles - 500 and not near
+        if held_until is not None and item['start_cycle'] < held_until + RING_CHANGE_MARGIN:
+            certain = False
         admitted = words <= size_words - 1
         if 2 * words > size_words - 1 and hold is None and admitted:
             # the host may not have freed the previous record in time
@@ -151,7 +229,12 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
             continue
         if halt == 'unsure':
             certain = False
-        fate = stall_fate(item, ring, words, stalls, publish)
+        fate = stall_fate(item, ring, words, stalls, publish, earlier[id(item)],
+                          host.get('points'))
+        if fate == 'held':
+            publish = max([publish] + [begin + length + words + latency + 500
+                                       for begin, length in stalls if begin <= publish])
+            certain = certain and publish < cycles - 500
         if fate == 'abort' and admitted:
             drops += 1
             if dropped is not None:
@@ -170,6 +253,7 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
         data = records.make_record(ring, header, item['payload'])
         out.append({'first_spectrum': item['first_spectrum'], 'data': data, 'flag': flag,
                     'run': item.get('run', 0)})
+        last_publish = publish
         if certain:
             unknown = False
             drops = 0

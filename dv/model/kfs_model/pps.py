@@ -21,7 +21,10 @@ class PpsChecker:
         self.resets = [(cycle, cycle + length + RESET_RELEASE) for cycle, length in resets]
 
         events = [(pin + 1, 2, 'edge', None) for pin in pins]
-        events += [(access + 1, 1, kind, value) for access, kind, value in settings]
+        # a period write acts from the cycle after its access, a tolerance write
+        # from the cycle after that
+        events += [(access + (2 if kind == 'tolerance' else 1), 1, kind, value)
+                   for access, kind, value in settings]
         events += [(cycle, 0, 'reset', length) for cycle, length in resets]
         events.sort(key=lambda e: (e[0], e[1]))
 
@@ -31,6 +34,7 @@ class PpsChecker:
         self._reference = None
         self._good = 0
         self._count = 0
+        self._examined = 0   # first cycle whose window end is not yet decided
         blocked_until = 0
         for cycle, _, kind, value in events:
             self._flywheel(cycle)
@@ -66,21 +70,38 @@ class PpsChecker:
         self.points.append((cycle, self._count, cycle))
 
     def _flywheel(self, cycle):
-        """Missing decisions of a locked checker in cycles before cycle."""
+        """Window ends in cycles before cycle: missing decisions of a locked checker,
+        and the end of an unlocked checker's reference."""
         period, tolerance = self._period, self._tolerance
-        while self._locked and period and self._reference + period + tolerance < cycle:
-            decision = self._reference + period + tolerance
-            self.missing.append(decision)
-            self._reference += period
-            self._count += 1
-            # the new second began at the expected edge
-            self.points.append((decision + 1, self._count, self._reference))
+        while period and self._reference is not None:
+            # A window ends in the first cycle at or past reference + P + T with the
+            # tolerance in force, so a lowered tolerance that puts that point in the
+            # past ends it in the first cycle the new value acts.
+            decision = max(self._reference + period + tolerance, self._examined)
+            if decision >= cycle:
+                break
+            if not self._locked:
+                self._reference = None
+                break
+            self._miss(decision)
+        self._examined = max(self._examined, cycle)
+
+    def _miss(self, decision):
+        self.missing.append(decision)
+        self._reference += self._period
+        self._count += 1
+        # the new second began at the expected edge, whatever the tolerance
+        self.points.append((decision + 1, self._count, self._reference))
 
     def _edge(self, cycle):
         period, tolerance = self._period, self._tolerance
         if not period:
             return
         if self._locked:
+            # Past the window only in the cycle a lowered tolerance acts. The missing
+            # decision comes first, and the edge meets the moved reference.
+            if cycle - self._reference > period + tolerance:
+                self._miss(cycle)
             if cycle - self._reference >= period - tolerance:
                 self._accept(cycle)
             else:

@@ -67,6 +67,10 @@ RING_OFFSETS = ['CONTROL', 'BASE_LO', 'BASE_HI', 'SIZE', 'TAIL', 'HEAD', 'IRQ_CO
 for _ring, _base in ((0, 0x0300), (1, 0x0340)):
     for _index, _name in enumerate(RING_OFFSETS):
         REGISTERS['RING%d_%s' % (_ring, _name)] = _base + 4 * _index
+# ring registers the DMA takes at a ring start: field and the bits kept
+RING_FIELDS = {'CONTROL': ('enable', 0x1), 'BASE_LO': ('base_lo', 0xFFFFF000),
+               'BASE_HI': ('base_hi', 0xFFFFFFFF), 'SIZE': ('size', 0xFFFFF000),
+               'TAIL': ('tail', 0xFFFFFFF0)}
 
 STATISTICS = ['STAT_SPECTRA', 'STAT_PUBLISHED0', 'STAT_PUBLISHED1', 'STAT_DROPPED0',
               'STAT_DROPPED1', 'STAT_AXI_ERRORS', 'STAT_ZERO_FILLED', 'STAT_OVERRANGE',
@@ -363,6 +367,9 @@ def decode(addr, data):
         return [('pps_tolerance', data & 0xFFFF)]
     if name == 'SEARCH_CURVE_COUNT':
         return [('curve_count', data & CURVE_COUNT_MASK)]
+    if name.startswith('RING') and name[6:] in RING_FIELDS:
+        field, mask = RING_FIELDS[name[6:]]
+        return [('ring', int(name[4]), field, data & mask)]
     for table, (index_register, data_register) in TABLES.items():
         if name == index_register:
             return [('table_index', table, data & TABLE_INDEX_MASK)]

@@ -503,6 +503,47 @@ def pps_missing_and_doubled():
 
 
 @test
+def pps_lowered_tolerance():
+    from kfs_model import pps
+    period = 1150
+    first = 1001
+    pins = [first - 1 + k * period for k in range(12) if k != 4]
+    settings = [(5, 'period', period), (7, 'tolerance', 285)]
+    later = [first + k * period for k in range(5, 12)]
+    end = first + 13000
+
+    # the window of the missing edge ends at reference + P + T
+    base = pps.PpsChecker(pins, settings, [], end)
+    check(base.missing == [first + 4885], 'constant tolerance %s' % base.missing)
+    check(base(first + 4886) == (3, 8 * 286), 'time after the missing edge')
+
+    # lowered past the window end, it decides as the new value acts, two cycles
+    # after the write access
+    lowered = settings + [(first + 4768, 'tolerance', 116)]
+    base = pps.PpsChecker(pins, lowered, [], end)
+    check(base.missing == [first + 4770], 'lowered tolerance %s' % base.missing)
+    check(base.count_at(first + 4770) == 2 and base.count_at(first + 4771) == 3,
+          'count rises in the cycle after the decision')
+    check(base(first + 4771) == (3, 8 * 171), 'the second began at the expected edge')
+    check([e for e, _ in base.accepted][2:] == later and not base.doubled,
+          'edges after the missing one %s %s' % (base.accepted, base.doubled))
+    check(base.count_at(first + 12650) == 10, 'count after the last edge')
+
+    # an edge in that cycle meets the moved reference and is doubled
+    base = pps.PpsChecker(sorted(pins + [first + 4769]), lowered, [], end)
+    check(base.missing == [first + 4770] and base.doubled == [first + 4770],
+          'edge in the decision cycle %s %s' % (base.missing, base.doubled))
+    check([e for e, _ in base.accepted][2:] == later, 'edges after it %s' % base.accepted)
+
+    # lowered in the cycle before the decision, the reference does not move
+    base = pps.PpsChecker(pins, settings + [(first + 4884, 'tolerance', 116)], [], end)
+    check(base.missing == [first + 4885], 'write before the decision %s' % base.missing)
+    check(base(first + 4886) == (3, 8 * 286), 'time base unshifted')
+    check([e for e, _ in base.accepted][2:] == later and not base.doubled,
+          'edges after the write %s %s' % (base.accepted, base.doubled))
+
+
+@test
 def pattern_check():
     from kfs_model import ingress
     beats = 40
