@@ -365,6 +365,214 @@ buffers with -119 ps left. The reference flop is
 picked among the standard-cell flops, because a macro has its own clock
 branch. PPS comes from the board and keeps delays from the clock port.
 
+Composed port budgets
+---------------------
+
+The pieces below were laid out again with the port budgets that compose
+(minimum input delay 0, minimum output delay -26 ps). The other pieces have
+not yet been laid out with them, and their rows under Results come from the
+earlier constraint file, in which inputs and outputs both had a minimum
+delay of +130 ps. Those budgets left 260 ps of every link's hold check to
+neither side, so those rows do not show that hold is met between pieces.
+``kfs_ctrl`` ran on the RTL with the repaired PPS checker. Both rings of the
+DMA have not been laid out on the repaired ring geometry. The repair target
+column gives the hold margin that the run's repair used (the flow's 0 ps for
+runs that began before every piece was given 10 ps). Each row ran with two
+or three threads, beside up to four other layouts and the simulations of
+this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 10 10 9 9 8 8 8
+
+   * - Piece
+     - Cells placed, final
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Repair target
+     - Wall (s)
+     - Check
+   * - ``kfs_rst_sync:10``
+     - 29, 33
+     - 1,691.1
+     - 1,762.7
+     - 9.0
+     - 2.1
+     - 0
+     - 199
+     - pass
+   * - ``kfs_fft_lane_index:10``
+     - 493, 561
+     - 1,382.8
+     - 1,627.0
+     - 10.6
+     - 5.8
+     - 0
+     - 307
+     - pass
+   * - ``kfs_fft_rotator_index:10:PAIR=0``
+     - 87, 91
+     - 1,602.8
+     - 1,721.0
+     - 21.7
+     - 11.2
+     - 0
+     - 291
+     - pass
+   * - ``kfs_fft_rotator_index:10:PAIR=1``
+     - 55, 59
+     - 1,678.4
+     - 1,754.5
+     - 27.9
+     - 14.0
+     - 0
+     - 376
+     - pass
+   * - ``kfs_fft_rotator_index:10:PAIR=2``
+     - 29, 32
+     - 1,695.7
+     - 1,764.7
+     - 26.7
+     - 12.8
+     - 0
+     - 331
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=98``
+     - 284, 294
+     - 889.1
+     - 973.8
+     - 11.8
+     - 5.6
+     - 0
+     - 228
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=127``
+     - 282, 292
+     - 889.3
+     - 973.6
+     - 11.9
+     - 5.2
+     - 0
+     - 283
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=138``
+     - 282, 290
+     - 890.3
+     - 974.0
+     - 11.1
+     - 5.7
+     - 0
+     - 406
+     - pass
+   * - ``kfs_fft_rotator_frame:10:LATENCY=143``
+     - 282, 305
+     - 887.1
+     - 972.3
+     - 13.1
+     - 7.9
+     - 10
+     - 401
+     - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=4,LATENCY=130``
+     - 11,962, 12,141
+     - 740.0
+     - 1,327.9
+     - 18.4
+     - 4.1
+     - 0
+     - 3,580
+     - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=5,LATENCY=135``
+     - 13,018, 13,171
+     - 592.6
+     - 1,254.8
+     - 24.9
+     - 8.7
+     - 10
+     - 2,541
+     - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=6,LATENCY=141``
+     - 10,884, 10,976
+     - 837.0
+     - 1,369.5
+     - 10.0
+     - 2.5
+     - 0
+     - 3,357
+     - pass
+   * - ``kfs_fft_cross:10:LATENCY=146``
+     - 20,490, 20,734
+     - 382.8
+     - 1,005.6
+     - 6.5
+     - -0.7
+     - 0
+     - 4,076
+     - fail
+   * - ``kfs_stokes_channel:10``
+     - 21,537, 21,755
+     - 869.8
+     - 1,760.6
+     - 12.4
+     - 6.3
+     - 10
+     - 2,894
+     - pass
+   * - ``kfs_separate_frame:13``
+     - 2,085, 2,135
+     - 1,246.4
+     - 1,532.9
+     - 18.2
+     - 7.9
+     - 0
+     - 846
+     - pass
+   * - ``kfs_dedisp_run:10``
+     - 1,365, 1,417
+     - 677.7
+     - 874.0
+     - 12.6
+     - 2.1
+     - 0
+     - 700
+     - pass
+   * - ``kfs_dedisp_walk_lane:10``
+     - 2,635, 2,687
+     - 1,152.4
+     - 1,513.7
+     - 30.9
+     - 14.5
+     - 10
+     - 1,226
+     - pass
+   * - ``kfs_dedisp_select:10``
+     - 14,919, 15,093
+     - 660.0
+     - 1,281.8
+     - 33.1
+     - 12.1
+     - 10
+     - 3,621
+     - pass, second attempt
+   * - ``kfs_ctrl:10``
+     - 17,159, 17,424
+     - 438.2
+     - 761.1
+     - 19.0
+     - 6.5
+     - 0
+     - 5,060
+     - pass
+
+Every run had DRC 0 and no unrouted net. The first attempt at
+``kfs_dedisp_select`` repaired hold to 0 ps and failed its BC removal check
+by 0.001 ps, on the reset input into ``held_merged_q`` (14,919 cells placed,
+15,053 final, setup +659.7/+1,282.4 ps, hold +9.6/-0.0 ps). The second, with
+the 10 ps target, passed. ``kfs_fft_cross`` also ran with the 0 ps target and
+failed BC hold by 0.7 ps, and it has not been laid out again.
+
 Results
 -------
 

@@ -182,7 +182,7 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 28 min 51 s for `.ci/run` on a clean clone of this tree (1,731 s: lint 25 s, elab 32 s, coverage 1,087 s, mutants 586 s, formal beside them), with CI=true and an empty HOME, its first minute beside the end of the run before it | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack | 47 of 47 pieces pass on this tree, 39 of 39 in release 1.0, ring 0 of `kfs_dma` at 13 (54,180 cells, setup +307.8/+743.4 ps, hold +62.1/+17.6 ps at WC/BC) and the others at 10: `kfs_ingress` (34,049 cells, DRC 0, setup +640.1/+858.2 ps, hold +52.4/+2.3 ps at WC/BC), `kfs_integrator` (33,479 cells, setup +879.9/+1,631.2 ps, hold +38.5/+6.8 ps), `kfs_pfb_memory` (22,425 cells, setup +938.9/+1,354.2 ps, hold +43.7/+9.6 ps, second attempt), the lane stage with `STAGE` 0 (33,358 cells, setup +747.7/+1,318.9 ps, hold +43.3/+21.8 ps), ring 1 of `kfs_dma` (32,890 cells, setup +358.3/+777.4 ps, hold +61.6/+8.6 ps, second attempt), `kfs_filterbank` (36,054 cells, setup +242.0/+660.1 ps, hold +49.3/+4.7 ps, laid out again with the search), `kfs_sk_control` (30,548 cells, setup +1,201.5/+1,503.2 ps, hold +43.4/+1.9 ps, second attempt), `kfs_ctrl` (17,144 cells, setup +481.5/+785.3 ps, hold +82.0/+36.7 ps, laid out again with the search), the lane stages with `STAGE` 1 to 6, the cross-lane stage, `kfs_stokes_channel`, `kfs_rst_sync`, `kfs_dma_axi_write`, `kfs_pfb_lane`, `kfs_sk_eval`, `kfs_sk_channel`, `kfs_sk_schedule`, `kfs_stokes_frame`, `kfs_fft_frame`, `kfs_fft_lane_index`, `kfs_fft_cmul`, `kfs_twiddle`, the four rotator frames and the three rotator index pieces, and the four pieces of `kfs_separate` at 13: the halves of the reorder buffer with `HALF` 1 (31,563 cells, setup +1,235.5/+1,524.9 ps, hold +52.9/+13.2 ps) and `HALF` 0 (33,532 cells, setup +1,060.8/+1,483.8 ps, hold +54.9/+23.4 ps, second attempt), the frame control and the pairing, and the eight search pieces: `kfs_dedisp_walk_frame` (26,655 cells, setup +32.8/+574.6 ps, hold +69.3/+30.9 ps, third attempt), `kfs_dedisp_curve` at 14 (9,293 cells, setup +764.7/+962.8 ps, hold +65.2/+1.2 ps), `kfs_dedisp_boxcar` (24,667 cells, setup +412.6/+929.3 ps, hold +59.1/+26.4 ps), `kfs_dedisp_select`, `kfs_dedisp_port`, `kfs_dedisp_queue`, `kfs_dedisp_run` and `kfs_dedisp_walk_lane` | `make pnr` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 19 of 47 pieces are laid out again: 18 pass, among them `kfs_ctrl` on the repaired PPS checker (17,424 cells, setup +438.2/+761.1 ps, hold +19.0/+6.5 ps at WC/BC), the lane stages with `STAGE` 4 to 6, `kfs_dedisp_select` (second attempt), `kfs_dedisp_run`, `kfs_dedisp_walk_lane`, `kfs_stokes_channel`, `kfs_separate_frame`, `kfs_rst_sync`, the four rotator frames, the three rotator index pieces and `kfs_fft_lane_index`, and the cross-lane stage fails BC hold by 0.7 ps at the 0 ps repair target (Known issues). The other 28 pieces, both DMA rings among them, passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (`doc/layout.rst`, Composed port budgets) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
@@ -193,7 +193,8 @@ suite without coverage. The dB and LSB figures of the FFT and twiddle unit
 tests are those given in their notes.
 
 The figures of `make synth` and `make timing` were measured on the RTL of
-this tree. The `make targets` figures (`full_size`, `search_reference`, the
+this tree, except those of `kfs_ctrl` and `kfs_dma`, which come from the RTL
+before the PPS checker and ring geometry repairs (Known issues). The `make targets` figures (`full_size`, `search_reference`, the
 target measurements with `full_rate_full_size`, and the FFT unit test at
 2^17) were measured with the transient search in the tree, on the RTL with
 the walk frame's local reset release and before its last three changes
@@ -244,19 +245,29 @@ instances, so the FFT pieces carry the `LATENCY` that `kfs_fft` gives each
 lane stage, rotator frame and the cross-lane stage at 10. `doc/layout.rst`
 lists the pieces with their cell counts and results.
 
+The minimum port delays compose across a link. A piece assumes that an input
+can change at its own clock edge, and it holds every output until 26 ps (1%
+of the cycle) after its edge, which covers that much clock skew between the
+reference flops of two pieces. The skew is the sending piece's to cover, and
+the clock tree that joins the pieces must keep them within it, so hold
+between pieces follows from each piece's own sign-off.
+
 ## Status
 
 Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
 detected and halts the DMA, except for the one case listed below. Every
-layout piece of release 1.0 passes sign-off. Release 1.0 is the tree tagged
+layout piece of release 1.0 passed sign-off with the port budgets of that
+release, whose minimum delays did not compose between pieces. Release 1.0 is the tree tagged
 `v1.0`, without the transient search.
 
 The transient search was added after release 1.0. It runs at the top level
 against the model at 2^12 and 2^13 and in the reference configuration at
 2^17, and its synthesis, timing, formal proofs and mutant rows are in the
-results above. Its eight layout pieces pass sign-off, and its pieces with
+results above. Its eight layout pieces passed sign-off with the earlier port budgets,
+`kfs_dedisp_run`, `kfs_dedisp_walk_lane` and `kfs_dedisp_select` also with
+the ones that compose, and its pieces with
 `kfs_filterbank` pass their netlist test at 13. Its run control has a unit
 test of its own, `dedisp_run_unit`, for the run ends that the top level
 cannot reach.
@@ -269,6 +280,29 @@ cannot reach.
   detailed routing either. Its halves are laid out with one macro per bank,
   which the full-size design also has. The low half passed on its second
   attempt, after its hold repair target was raised to 30 ps.
+- Layout with the port budgets that compose is not complete: 28 of the 47
+  pieces have not been laid out with them, both rings of `kfs_dma` (whose
+  RTL changed with the ring geometry repair) among them, and their sign-off
+  figures come from the earlier budgets, which left 260 ps of every link's
+  hold check to neither side. The cross-lane stage `kfs_fft_cross:10` failed
+  BC hold by 0.7 ps on its first run with the new budgets (20,734 cells,
+  setup +382.8/+1,005.6 ps, hold +6.5/-0.7 ps), which repaired hold to 0 ps
+  before every piece was given the 10 ps target, and it has not run again.
+  The 26 ps skew budget between pieces is not measured, because the top
+  level is not laid out.
+- `kfs_ctrl` and `kfs_dma` were not synthesized or timed again after the PPS
+  checker and ring geometry repairs, and their netlist tests were not run
+  again, so their figures in the synthesis, timing and netlist notes are of
+  the RTL before them. The PPS repair adds one 32-bit register and adder,
+  and `syn/timing_unit.sh kfs_ctrl` on a copy gave +193.8 ps, against 218.3
+  ps before, on a path that does not pass through the PPS checker.
+- A PPS_PERIOD write with an edge in its access cycle: the Interface note
+  ignores that edge, and the model and the testbench's own PPS checker judge
+  it with the old settings. No case puts an edge there.
+- The top-level host model switches ring geometry at the enable write, so
+  top-level cases enable a ring again only after its held records are
+  published. The early enable is covered by the DMA unit case
+  `geometry_early` only.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
