@@ -311,8 +311,9 @@ RINGr_IRQ_COUNT     [15:0]   ``irq_count``                     1
 RINGr_IRQ_TIMEOUT   [31:0]   ``irq_timeout``                   0
 ==================  =======  ================================  =======
 
-Base and size are refused while the ring's enable bit is set, so the geometry
-never changes under the DMA. Bits [11:0] of BASE_LO and SIZE read as 0.
+Base and size are refused while the ring's enable bit is set. Written while
+it is clear, they act from the ring's next start (Output DMA note, Ring
+start). Bits [11:0] of BASE_LO and SIZE read as 0.
 
 IRQ_COUNT and IRQ_TIMEOUT may be written at any time, also while published
 records wait for their interrupt request. A write with access cycle a drives
@@ -746,10 +747,10 @@ one was missing. T should stay below P/2.
   checker is locked from then on.
 * Locked, a good edge is accepted and becomes the reference. An edge before
   P-T is doubled: it is counted, raises PPS_DOUBLED and is otherwise ignored.
-  If no edge has come by P+T, the edge is missing: in the cycle at reference
-  plus P+T it is counted and raises PPS_MISSING, and the reference moves to
-  reference plus P, so the next edge is measured against the flywheel's
-  expectation.
+  If no edge has come when the window ends (see below), the edge is missing.
+  It is counted in that cycle and raises PPS_MISSING, and the reference
+  moves to reference plus P, so the next edge is measured against the
+  flywheel's expectation.
 * P = 0 disables the checker. No edge is accepted or flagged, START_PPS is
   refused, and the time base runs free.
 

@@ -1114,9 +1114,9 @@ straight into the ``wd_in`` pin of a ``fakeram7_64x21`` macro, whose clock
 pin sits 10 ps later on the tree than the flop's and whose library hold time
 is 50 ps. The flow repairs hold after clock tree synthesis and global
 routing, on estimated wires, and not after detailed routing. For the second
-attempt ``syn/config.mk`` has the pieces that write RAM macros repair hold to
-10 ps (``HOLD_SLACK_MARGIN``), which changes no timing constraint, and the
-piece passed with +1.9 ps at BC (row above). It took 5,024 s with four
+attempt the piece repaired hold to 10 ps (``HOLD_SLACK_MARGIN``), the target
+that every piece has now, which changes no timing constraint, and it passed
+with +1.9 ps at BC (row above). It took 5,024 s with four
 threads, including a 20-minute pause for memory, and peaked at 11.1 GB.
 
 In release 1.0 ``kfs_filterbank`` ran with four threads beside

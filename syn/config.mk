@@ -82,24 +82,17 @@ export PLACE_DENSITY ?= 0.55
 
 # HOLD REPAIR
 # The flow repairs hold after clock tree synthesis and after global routing,
-# on estimated wires, and not after detailed routing. Every piece repairs to
-# 10 ps, a repair target and not a timing constraint: sign-off still checks
-# hold at 0. In kfs_sk_control the fast-corner hold check of a RAM macro's
-# write-data pin (50 ps in the stand-in library) lost 5 ps to the routed
-# wires, and with a minimum input delay of 0 the reset input of
-# kfs_dedisp_select, repaired to 0 ps, failed its BC removal check by 0.001 ps
-# after routing. 10 ps stays under the 19 ps that a flop-to-flop path keeps
-# without repair, so shift registers get no hold buffers from it.
-# Ring 1 of the DMA failed BC hold by 7.1 ps after repair to 10 ps: the
-# clock pin of a fakeregfile_128x64 sits at the end of a long routed branch,
-# and the routed wires took 17 ps from its FIFO write-data paths. The DMA
-# ring pieces repair hold to 30 ps.
+# on estimated wires, and not after detailed routing, so every piece repairs
+# to 10 ps to leave room for the routed wires. It is a repair target, not a
+# timing constraint, and sign-off still checks hold at 0. 10 ps stays under
+# the 19 ps that a flop-to-flop path keeps without repair, so shift registers
+# get no hold buffers from it.
+# The DMA ring pieces and the low half of the reorder buffer repair to 30 ps.
+# Their write-data registers feed RAM macros whose clock pins sit up to 20 ps
+# later on the tree, and the routed wires took up to 17 ps from those paths.
 ifeq ($(KFS_TOP),kfs_dma_ring)
 export HOLD_SLACK_MARGIN ?= 30
 endif
-# The low half of the reorder buffer failed BC hold by 1.0 ps on the same kind
-# of path, from a write-data register into a fakeram7_128x64 whose clock pin
-# is 20 ps later than the register's. The high half passed at 10 ps and keeps it.
 ifeq ($(KFS_TOP)$(findstring HALF 0,$(KFS_TOP_PARAMS)),kfs_separate_halfHALF 0)
 export HOLD_SLACK_MARGIN ?= 30
 endif

@@ -111,7 +111,7 @@ module kfs_ctrl_pps
         accept        = 1'b1;
         check_phase_d = 32'd1;
       end else begin
-        // An edge past the window end comes early against the moved reference
+        // Edge outside the window
         doubled = edge_seen;
         if (window_end) begin
           missing       = 1'b1;
