@@ -346,17 +346,12 @@ Port delays
 -----------
 
 A unit's ports meet flops of its neighbours, which sit on the same balanced
-clock tree. The port budgets are those of the note on synthesis (30% of the
-cycle at most on each side, a minimum input delay of 0 and a minimum output
-delay of -26 ps), and they count from the clock at
-one flop of the piece (``-reference_pin``) rather than from the clock port.
-Because the minimum output delay is the negative of the minimum input delay
-less the skew budget, a piece that meets hold at its outputs and its
-neighbour that meets hold at its inputs together meet hold on the link,
-provided the reference flops of the two pieces are clocked within 26 ps of
-each other. That skew is the sender's to cover, and the top-level clock tree
-must hold it. The top level is not laid out, so it is a budget and not a
-measured figure.
+clock tree. The port budgets are those of the Synthesis note, Constraints,
+and they count from the clock at one flop of the piece (``-reference_pin``)
+rather than from the clock port. Their minimum delays compose, so a piece
+that meets hold at its outputs and a neighbour that meets hold at its inputs
+meet hold on the link between them. The top level is not laid out, so the
+skew budget between the reference flops of two pieces is not measured.
 Counted from the port, an input that goes straight into a flop fails hold by
 the whole insertion delay of the piece's own clock tree. In a first run of
 ``kfs_integrator`` the worst hold slack after clock tree synthesis was
@@ -364,6 +359,18 @@ the whole insertion delay of the piece's own clock tree. In a first run of
 buffers with -119 ps left. The reference flop is
 picked among the standard-cell flops, because a macro has its own clock
 branch. PPS comes from the board and keeps delays from the clock port.
+
+We check that the budgets compose with ``syn/link_hold.sh``, which runs in
+the test suite as ``link_hold``. It writes small ASAP7 netlists of a sending
+and a receiving piece, with port flops from one buffer shallower to three
+deeper on the clock tree than the reference flop and behind up to six hold
+buffers, and times each piece alone in OpenSTA with ``syn/constraint.sdc`` at
+BC and WC. The two pieces are then joined with buffer chains on the receiver's
+clock, and the check fails if a link that meets hold at both of its ports
+alone misses it joined while the skew between the reference flops is within
+26 ps. With the present budgets every such link passes, the closest by 28 ps
+at BC with 24.5 ps of skew. ``KFS_LINK_SDC`` names another constraint file to
+check.
 
 Composed port budgets
 ---------------------

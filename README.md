@@ -245,12 +245,11 @@ instances, so the FFT pieces carry the `LATENCY` that `kfs_fft` gives each
 lane stage, rotator frame and the cross-lane stage at 10. `doc/layout.rst`
 lists the pieces with their cell counts and results.
 
-The minimum port delays compose across a link. A piece assumes that an input
-can change at its own clock edge, and it holds every output until 26 ps (1%
-of the cycle) after its edge, which covers that much clock skew between the
-reference flops of two pieces. The skew is the sending piece's to cover, and
-the clock tree that joins the pieces must keep them within it, so hold
-between pieces follows from each piece's own sign-off.
+The minimum port delays compose across a link (Synthesis note,
+Constraints), so hold between pieces follows from each piece's own sign-off
+while the clock tree that joins them keeps the skew between their reference
+flops within its budget. The suite's `link_hold` check times small pieces
+alone and joined in OpenSTA to show it.
 
 ## Status
 
