@@ -278,9 +278,11 @@ package kfs_tb_pkg;
   } kfs_axi_beat_t;
 
   typedef struct {
-    longint              due;
-    logic [AXI_ID_W-1:0] id;
-    logic [1:0]          resp;
+    longint                due;
+    logic [AXI_ID_W-1:0]   id;
+    logic [1:0]            resp;
+    logic [AXI_ADDR_W-1:0] address;  // burst answered
+    logic [7:0]            length;
   } kfs_axi_response_t;
 
   typedef enum int {
@@ -304,6 +306,7 @@ package kfs_tb_pkg;
     longint window_size[$];
 
     logic [AXI_DATA_W-1:0] memory[longint unsigned];  // one entry per 16-byte line
+    longint line_answered[longint unsigned];  // cycle of the OKAY B handshake of each line
     kfs_axi_burst_t bursts[$];
     kfs_axi_beat_t beats[$];
     kfs_axi_response_t responses[$];
@@ -396,6 +399,7 @@ package kfs_tb_pkg;
       halted = 0;
       stall_left = 0;
       event_due.delete();
+      line_answered.delete();
     endfunction
 
     // A ring start adds its geometry, and earlier ones stay, so records that
@@ -466,6 +470,8 @@ package kfs_tb_pkg;
         last_due = response.due;
         response.id = burst.id;
         response.resp = error_burst ? 2'b10 : 2'b00;
+        response.address = burst.address;
+        response.length = burst.length;
         if (error_burst) begin
           error_count_sent++;
           tb_note($sformatf(
@@ -732,6 +738,9 @@ package kfs_tb_pkg;
         end else if (responses[0].resp[1] && !halted) begin
           error_responses++;
           event_due.push_back(cycle + 1);
+        end else if (responses[0].resp == 2'b00 && !halted) begin
+          for (int i = 0; i <= responses[0].length; i++)
+          line_answered[(responses[0].address>>4)+i] = cycle;
         end
         void'(responses.pop_front());
         b_presented = 0;
@@ -814,6 +823,12 @@ package kfs_tb_pkg;
 
     function void forget_line(longint unsigned address);
       if (memory.exists(address >> 4)) memory.delete(address >> 4);
+      if (line_answered.exists(address >> 4)) line_answered.delete(address >> 4);
+    endfunction
+
+    // Slave cycle of the OKAY handshake that answered a line, -1 for none
+    function longint answered_cycle(longint unsigned address);
+      return line_answered.exists(address >> 4) ? line_answered[address>>4] : -1;
     endfunction
   endclass
 
@@ -1118,6 +1133,17 @@ package kfs_tb_pkg;
     longint base_written[RINGS];  // BASE and SIZE as last written, taken at a ring start
     longint size_written[RINGS];
     longint started[RINGS];  // cycle of the last enable write that started the ring
+
+    // Ring start not yet seen, from its enable write
+    bit waiting[RINGS];
+    longint start_base[RINGS];
+    longint start_size[RINGS];
+    longint tail_cycle[RINGS][$];  // slave cycles of the enable and later tail writes
+    longint tail_value[RINGS][$];  // the tail that each of them leaves
+    longint publications[RINGS][$];  // slave cycles of the old records read meanwhile
+    longint held_starts = 0;  // starts that waited for held records
+    // A tail write this close after the start's bound may fall on either side
+    localparam longint START_MARGIN = 8;
     longint hold_until = -1;
     longint head_changes = 0;
     longint last_head[RINGS];
@@ -1139,14 +1165,16 @@ package kfs_tb_pkg;
         base_written[r] = 0;
         size_written[r] = 0;
         started[r]      = -1;
+        waiting[r]      = 0;
       end
     endfunction
 
     // RING REGISTER WRITES
     // Accepted scenario writes to the ring registers. Records keep the base
     // and size they were admitted with, so the host reads at the geometry of
-    // the last ring start until the next enable, which starts the ring empty
-    // at the tail last written.
+    // the last ring start until it sees the next start. An enable write starts
+    // the ring only once the records it holds are gone, and the start takes
+    // the tail in effect then.
     function void register_write(logic [APB_ADDR_W-1:0] address, logic [APB_DATA_W-1:0] data,
                                  logic [3:0] strobe, longint cycle);
       for (int r = 0; r < RINGS; r++) begin
@@ -1166,15 +1194,30 @@ package kfs_tb_pkg;
           RING_BASE_LO: base_written[r][31:0] = {value[31:12], 12'h000};
           RING_BASE_HI: base_written[r][63:32] = value;
           RING_SIZE:    size_written[r] = longint'({value[31:12], 12'h000});
-          RING_TAIL:    tail[r] = longint'({value[31:4], 4'h0});
+          RING_TAIL: begin
+            tail[r] = longint'({value[31:4], 4'h0});
+            if (waiting[r]) begin
+              tail_cycle[r].push_back(axi.cycle);
+              tail_value[r].push_back(tail[r]);
+            end
+          end
           RING_CONTROL: begin
             if (value[0] && !enabled[r]) begin
-              base[r]      = base_written[r];
-              size[r]      = size_written[r];
-              consumed[r]  = tail[r];
-              last_head[r] = tail[r];
-              started[r]   = cycle;
-              axi.add_window(base[r], size[r]);
+              waiting[r]    = 1;
+              start_base[r] = base_written[r];
+              start_size[r] = size_written[r];
+              started[r]    = cycle;
+              tail_cycle[r] = {axi.cycle};
+              tail_value[r] = {tail[r]};
+              publications[r].delete();
+              axi.add_window(start_base[r], start_size[r]);
+            end else if (!value[0] && enabled[r] && waiting[r]) begin
+              // Without a poll since the enable the host cannot tell whether the ring
+              // started. It assumes so, and a wrong guess fails the later reads.
+              tb_note($sformatf(
+                      "ring %0d: enable cleared in cycle %0d before a poll, start assumed", r, cycle
+                      ));
+              start_seen(r);
             end
             enabled[r] = value[0];
           end
@@ -1192,8 +1235,108 @@ package kfs_tb_pkg;
       return (head - consumed[ring] + size[ring]) % size[ring];
     endfunction
 
+    // HELD RECORDS AND THE RING START
+    // Ends of the complete records that follow the consumed offset in memory at
+    // the old geometry. With answered set, each header must also have had its
+    // OKAY response, which publishes the record.
+    function void old_record_ends(int unsigned ring, bit answered, ref longint ends[$]);
+      longint offset = consumed[ring];
+      longint total = 0;
+      ends.delete();
+      while (1) begin
+        logic [AXI_DATA_W-1:0] first = axi.read_line(ring_address(ring, offset));
+        longint bytes;
+        bit complete = 1;
+        if ($isunknown(first)) return;
+        if (first[31:16] != 16'h4B46 || first[15:8] != 8'd1 || first[7:0] != 8'(ring)) return;
+        bytes = (longint'(first[63:32]) + 15) / 16 * 16;
+        if (bytes <= HEADER_BYTES || total + bytes >= size[ring]) return;
+        for (longint step = 0; step < bytes; step += 16)
+        if (!axi.line_exists(ring_address(ring, offset + step))) complete = 0;
+        if (answered && publication_cycle(ring, offset) < 0) complete = 0;
+        if (!complete) return;
+        total += bytes;
+        offset = (offset + bytes) % size[ring];
+        ends.push_back(offset);
+      end
+    endfunction
+
+    // Slave cycle of the last header response of the record at an offset, -1
+    // while a header line has none
+    function longint publication_cycle(int unsigned ring, longint offset);
+      longint latest = -1;
+      for (int i = 0; i < HEADER_BYTES / 16; i++) begin
+        longint answered = axi.answered_cycle(ring_address(ring, offset + i * 16));
+        if (answered < 0) return -1;
+        if (answered > latest) latest = answered;
+      end
+      return latest;
+    endfunction
+
+    // While a start waits, head is a record end of the old geometry, or the
+    // start has come. An old ring left empty at the start's tail is taken as
+    // started once no record is in memory ahead of it.
+    function bit old_head(int unsigned ring, longint head);
+      longint ends[$];
+      old_record_ends(ring, 0, ends);
+      foreach (ends[i]) if (ends[i] == head) return 1;
+      return head == consumed[ring] && (head != tail[ring] || ends.size() > 0);
+    endfunction
+
+    // The ring has started. Every record it held was published first, so the
+    // host reads them at the old geometry, then takes the new one at the tail
+    // in effect at the start. The start follows the last old publication seen
+    // on the bus, or the enable write when none came after it.
+    function void start_seen(int unsigned ring);
+      longint ends[$];
+      longint enable = tail_cycle[ring][0];
+      longint start;
+      longint tail_at_start = tail_value[ring][0];
+      longint tail_write = enable;
+      int held = 0;
+      int held_after_tail = 0;
+      old_record_ends(ring, 1, ends);
+      if (ends.size() > 0) consume(ring, ends[$]);
+      start = enable;
+      for (int i = 0; i < publications[ring].size(); i++)
+      if (publications[ring][i] > start) start = publications[ring][i];
+      for (int i = 1; i < tail_cycle[ring].size(); i++) begin
+        if (tail_cycle[ring][i] < start) begin
+          tail_at_start = tail_value[ring][i];
+          tail_write = tail_cycle[ring][i];
+        end else if (tail_cycle[ring][i] <= start + START_MARGIN) begin
+          tb_error($sformatf(
+                   "ring %0d: tail write in slave cycle %0d too close to the ring start after cycle %0d",
+                   ring,
+                   tail_cycle[ring][i],
+                   start
+                   ));
+        end
+      end
+      for (int i = 0; i < publications[ring].size(); i++) begin
+        if (publications[ring][i] > enable) held++;
+        if (publications[ring][i] > tail_write) held_after_tail++;
+      end
+      if (held > 0)
+        tb_note($sformatf(
+                "ring %0d: start after the enable write of slave cycle %0d waited for %0d held records, the last published in cycle %0d and %0d after the last tail write before the start, at 0x%0h",
+                ring,
+                enable,
+                held,
+                start,
+                held_after_tail,
+                tail_at_start
+                ));
+      if (held_after_tail > 0) held_starts++;
+      base[ring]      = start_base[ring];
+      size[ring]      = start_size[ring];
+      consumed[ring]  = tail_at_start;
+      last_head[ring] = tail_at_start;
+      waiting[ring]   = 0;
+    endfunction
+
     // Reads the records between the consumed offset and head
-    task consume(int unsigned ring, longint head, longint cycle);
+    function void consume(int unsigned ring, longint head);
       while (consumed[ring] != head) begin
         logic [AXI_DATA_W-1:0] lines[$];
         logic [AXI_DATA_W-1:0] line;
@@ -1241,6 +1384,7 @@ package kfs_tb_pkg;
               $sformatf(
               "ring %0d: record at 0x%0h published with lines never written", ring, consumed[ring]
               ));
+        if (waiting[ring]) publications[ring].push_back(publication_cycle(ring, consumed[ring]));
         scoreboard.check(ring, lines);
 
         // Stale data must never pass for a new record
@@ -1248,7 +1392,7 @@ package kfs_tb_pkg;
         axi.forget_line(ring_address(ring, consumed[ring] + offset));
         consumed[ring] = (consumed[ring] + bytes) % size[ring];
       end
-    endtask
+    endfunction
 
     task poll(longint cycle);
       logic [APB_DATA_W-1:0] value;
@@ -1259,6 +1403,7 @@ package kfs_tb_pkg;
         if (started[r] >= 0 && cycle < started[r] + 4) continue;
         apb.read(ring_head_address(r), value, slverr);
         if (slverr) tb_error($sformatf("ring %0d: head read answered PSLVERR", r));
+        if (waiting[r] && !old_head(r, longint'(value))) start_seen(r);
         if (value >= size[r] || value[3:0] != 0) begin
           tb_error($sformatf("ring %0d: head 0x%0h outside a %0d-byte ring", r, value, size[r]));
           continue;
@@ -1267,9 +1412,11 @@ package kfs_tb_pkg;
           $display("cycle %0d: ring %0d head 0x%0h consumed 0x%0h", cycle, r, value, consumed[r]);
         if (value != last_head[r]) head_changes++;
         last_head[r] = value;
-        consume(r, value, cycle);
-        // A disabled ring's tail matters only at its next start, which the scenario sets
-        if (enabled[r] && (hold_until < 0 || cycle >= hold_until) && tail[r] != consumed[r]) begin
+        consume(r, value);
+        // A disabled ring's tail matters only at its next start, which the scenario
+        // sets, and the host leaves the tail alone while that start waits
+        if (enabled[r] && !waiting[r] && (hold_until < 0 || cycle >= hold_until)
+            && tail[r] != consumed[r]) begin
           apb.write(ring_tail_address(r), 32'(consumed[r]), slverr);
           if (slverr) tb_error($sformatf("ring %0d: tail write answered PSLVERR", r));
           tail[r] = consumed[r];

@@ -152,6 +152,7 @@ module kfs_tb_top
   bit host_enabled = 1;
   int unsigned apb_line_count = 0;
   int unsigned apb_lines_played = 0;
+  bit apb_on_time = 0;  // every scenario access starts as the model schedules it
 
   // Scenario resets, cycle and length
   longint reset_at[$];
@@ -171,6 +172,7 @@ module kfs_tb_top
   longint axi_error_events = 0;
   longint published_after_halt = 0;
   longint expected_setting_requests = 0;
+  longint expected_held_starts = 0;  // ring starts that must wait for held records
 
   // PIN DEFAULTS
   task automatic drive_idle_adc();
@@ -311,6 +313,8 @@ module kfs_tb_top
     logic [APB_DATA_W-1:0] rdata;
     bit slverr;
     bit timed_out;
+    longint start;
+    longint previous_access = -1;
     if (!load_apb({case_dir, "/apb.txt"}, lines)) begin
       tb_error({"cannot open ", case_dir, "/apb.txt"});
       return;
@@ -327,9 +331,20 @@ module kfs_tb_top
         apb.release_bus();
         return;
       end
+      // A line starts in its own cycle or in the cycle after the previous access
+      start = pins_if.cycle;
+      if (apb_on_time && start != (lines[i].cycle > previous_access ? lines[i].cycle
+                                   : previous_access + 1))
+        tb_error($sformatf(
+                 "APB line '%s' started in cycle %0d, after the previous access in cycle %0d",
+                 lines[i].text,
+                 start,
+                 previous_access
+                 ));
       apb.write_strobe = lines[i].strobe;
       apb.transfer(lines[i].write, lines[i].address, lines[i].data, rdata, slverr, timed_out);
       apb.write_strobe = 4'hF;
+      previous_access  = start + 1 + apb.last_wait;
       if (lines[i].write && !slverr && !timed_out)
         host.register_write(lines[i].address, lines[i].data, lines[i].strobe, pins_if.cycle);
       apb.release_bus();
@@ -828,6 +843,8 @@ module kfs_tb_top
       tb_error("tb.cfg: axi_min_latency above axi_max_latency");
     expected_peak = int'(config_file.get_int("axi_expect_peak", 0));
     expected_stops_filterbank_open = config_file.get_int("expect_stops_filterbank_open", 0);
+    expected_held_starts = config_file.get_int("expect_held_starts", 0);
+    apb_on_time = config_file.get_int("apb_on_time", 0) != 0;
     reset_response = config_file.get_int("axi_reset_response", 0) != 0;
     value = config_file.get_int("axi_error_burst", -1);
     if (value >= 0) axi.error_bursts.push_back(value);
@@ -973,6 +990,12 @@ module kfs_tb_top
                "%0d stops found a filterbank record open, the case needs %0d",
                stops_filterbank_open,
                expected_stops_filterbank_open
+               ));
+    if (host.held_starts < expected_held_starts)
+      tb_error($sformatf(
+               "%0d ring starts waited for held records, the case needs %0d",
+               host.held_starts,
+               expected_held_starts
                ));
     if (axi.faults_given != fault_at.size())
       tb_error($sformatf("%0d of %0d AXI faults given", axi.faults_given, fault_at.size()));

@@ -19,7 +19,7 @@ WARM_UP_DRAIN = 9
 FILTERBANK_TAIL_RECORD = 15
 FILTERBANK_TAIL_OPEN = 9
 FILTERBANK_TAIL_OFF = 6
-RING_RESET = {'enable': 0, 'base_lo': 0, 'base_hi': 0, 'size': 0, 'tail': 0}
+RING_RESET = {'enable': 0, 'base_lo': 0, 'base_hi': 0, 'size': 0}
 
 STATUS_RUN_ACTIVE = 1 << 0
 STATUS_START_PENDING = 1 << 1
@@ -424,7 +424,7 @@ def _plan(case, sizes, idles, polls):
     result.stats_clears = []
     result.held = []   # STARTs held while the chain drains
     result.polls = {}   # poll name: whether each of its reads found the bit set
-    # ring starts and stops: (access, ring, geometry as (base, size, tail), or None for a stop)
+    # enable writes and stops: (access, ring, geometry as (base, size), or None for a stop)
     result.ring_changes = []
     rings = [dict(RING_RESET) for _ in (0, 1)]
     shadow = dict(regs.RESET_CFG)
@@ -902,7 +902,7 @@ def _plan(case, sizes, idles, polls):
                 if field == 'enable' and value != setting['enable']:
                     base = setting['base_lo'] | (setting['base_hi'] << 32)
                     result.ring_changes.append(
-                        (access, ring, (base, setting['size'], setting['tail']) if value else None))
+                        (access, ring, (base, setting['size']) if value else None))
                 setting[field] = value
             elif kind == 'table_data':
                 table_running_check(access, payload[0], True)

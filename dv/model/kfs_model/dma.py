@@ -59,7 +59,8 @@ def stall_fate(item, ring, words, stalls, publish, earlier=(None, None), points=
 
 
 def ring_stretches(changes, ring):
-    """Active stretches of a ring from its starts and stops: [start, stop or None, size]."""
+    """Stretches of a ring from its enable writes and stops: [enable, stop or None, size].
+    The ring start itself waits for the records of the stretch before, see assign."""
     out = []
     for access, which, geometry in changes:
         if which != ring:
@@ -153,7 +154,7 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
     out = []
     before_reset = True
     # without ring writes in the plan the ring runs from the setup with the host's size
-    stretches = ring_stretches(host.get('ring_changes', [(-1, ring, (0, size_words * 16, 0))]),
+    stretches = ring_stretches(host.get('ring_changes', [(-1, ring, (0, size_words * 16))]),
                                ring)
     current = None
     held_until = None
@@ -231,9 +232,11 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
             certain = False
         fate = stall_fate(item, ring, words, stalls, publish, earlier[id(item)],
                           host.get('points'))
-        if fate == 'held':
+        if fate in ('held', 'unsure'):
+            # a stall delays the publication, and a ring start that waits for the record
             publish = max([publish] + [begin + length + words + latency + 500
                                        for begin, length in stalls if begin <= publish])
+        if fate == 'held':
             certain = certain and publish < cycles - 500
         if fate == 'abort' and admitted:
             drops += 1
@@ -253,7 +256,7 @@ def assign(stream, ring, host, cycles, latency, error_at, reset_at=None, dropped
         data = records.make_record(ring, header, item['payload'])
         out.append({'first_spectrum': item['first_spectrum'], 'data': data, 'flag': flag,
                     'run': item.get('run', 0)})
-        last_publish = publish
+        last_publish = publish if last_publish is None else max(last_publish, publish)
         if certain:
             unknown = False
             drops = 0

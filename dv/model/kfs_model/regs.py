@@ -67,10 +67,10 @@ RING_OFFSETS = ['CONTROL', 'BASE_LO', 'BASE_HI', 'SIZE', 'TAIL', 'HEAD', 'IRQ_CO
 for _ring, _base in ((0, 0x0300), (1, 0x0340)):
     for _index, _name in enumerate(RING_OFFSETS):
         REGISTERS['RING%d_%s' % (_ring, _name)] = _base + 4 * _index
-# ring registers the DMA takes at a ring start: field and the bits kept
+# ring registers the model follows: field and the bits kept. Offsets (head and
+# tail) are the testbench host's.
 RING_FIELDS = {'CONTROL': ('enable', 0x1), 'BASE_LO': ('base_lo', 0xFFFFF000),
-               'BASE_HI': ('base_hi', 0xFFFFFFFF), 'SIZE': ('size', 0xFFFFF000),
-               'TAIL': ('tail', 0xFFFFFFF0)}
+               'BASE_HI': ('base_hi', 0xFFFFFFFF), 'SIZE': ('size', 0xFFFFF000)}
 
 STATISTICS = ['STAT_SPECTRA', 'STAT_PUBLISHED0', 'STAT_PUBLISHED1', 'STAT_DROPPED0',
               'STAT_DROPPED1', 'STAT_AXI_ERRORS', 'STAT_ZERO_FILLED', 'STAT_OVERRANGE',

@@ -348,6 +348,18 @@ class Scenario:
         the DMA input."""
         self.testbench['expect_stops_filterbank_open'] = count
 
+    def expect_held_starts(self, count):
+        """Fails the run unless count ring starts wait for held records, each with a
+        record of the old geometry published after its enable write and after every
+        tail write that comes before the start."""
+        self.testbench['expect_held_starts'] = count
+
+    def apb_on_time(self):
+        """Fails the run when a scenario access starts later than its line's cycle or
+        the cycle after the previous access, so every access lands in the cycle that
+        the model gives it."""
+        self.testbench['apb_on_time'] = 1
+
     def run(self, cycles):
         self.run_cycles = cycles
 
