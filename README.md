@@ -298,10 +298,6 @@ cannot reach.
 - A PPS_PERIOD write with an edge in its access cycle: the Interface note
   ignores that edge, and the model and the testbench's own PPS checker judge
   it with the old settings. No case puts an edge there.
-- The top-level host model switches ring geometry at the enable write, so
-  top-level cases enable a ring again only after its held records are
-  published. The early enable is covered by the DMA unit case
-  `geometry_early` only.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
