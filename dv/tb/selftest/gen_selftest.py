@@ -4,7 +4,9 @@ import os
 import random
 import sys
 
-SELF_RING = 0xF000
+RING_BLOCK = 0x300  # RINGr registers of the Interface note
+RING_STRIDE = 0x40
+OFFSET_CONTROL, OFFSET_BASE_LO, OFFSET_BASE_HI, OFFSET_SIZE = 0x0, 0x4, 0x8, 0xC
 SELF_START = 0xF100
 RECORD_LENGTH = (776, 256)
 RECORD_PERIOD = (700, 300)
@@ -50,11 +52,12 @@ def main():
 
     def setup(cycle):
         for ring in range(2):
-            lines.append('%d W %X %X' % (cycle, SELF_RING + ring * 16, RING_BASE[ring] & 0xFFFFFFFF))
-            lines.append('%d W %X %X' % (cycle, SELF_RING + ring * 16 + 4, RING_BASE[ring] >> 32))
-            lines.append('%d W %X %X' % (cycle, SELF_RING + ring * 16 + 8, RING_SIZE[ring]))
-            lines.append('%d W %X 1' % (cycle, SELF_RING + ring * 16 + 12))
-        lines.append('%d R %X %X FFFF' % (cycle, SELF_RING + 8, RING_SIZE[0]))
+            block = RING_BLOCK + ring * RING_STRIDE
+            lines.append('%d W %X %X' % (cycle, block + OFFSET_BASE_LO, RING_BASE[ring] & 0xFFFFFFFF))
+            lines.append('%d W %X %X' % (cycle, block + OFFSET_BASE_HI, RING_BASE[ring] >> 32))
+            lines.append('%d W %X %X' % (cycle, block + OFFSET_SIZE, RING_SIZE[ring]))
+            lines.append('%d W %X 1' % (cycle, block + OFFSET_CONTROL))
+        lines.append('%d R %X %X FFFF' % (cycle, RING_BLOCK + OFFSET_SIZE, RING_SIZE[0]))
 
     setup(10)
     lines.append('%d W %X 1' % (starts[0], SELF_START))
@@ -65,7 +68,7 @@ def main():
         starts.append(15200)
         lines.append('%d W %X 1' % (starts[1], SELF_START))
     if variant == 'bad_read':
-        lines.append('%d R %X 1234 FFFF' % (200, SELF_RING + 8))
+        lines.append('%d R %X 1234 FFFF' % (200, RING_BLOCK + OFFSET_SIZE))
     with open(os.path.join(outdir, 'apb.txt'), 'w') as f:
         f.write(''.join(line + '\n' for line in lines))
     with open(os.path.join(outdir, 'pps.txt'), 'w') as f:

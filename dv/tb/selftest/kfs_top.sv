@@ -69,7 +69,6 @@ module kfs_top
 );
 
   // PRIVATE REGISTERS OF THE STAND-IN
-  localparam logic [APB_ADDR_W-1:0] SELF_RING = 16'hF000;  // base lo, base hi, size, enable
   localparam logic [APB_ADDR_W-1:0] SELF_START = 16'hF100;
   localparam int unsigned RECORD_LENGTH[RINGS] = '{776, 256};
   localparam int unsigned RECORD_PERIOD[RINGS] = '{700, 300};
@@ -245,16 +244,18 @@ module kfs_top
   logic        [31:0] reserve   [RINGS];
 
   function automatic logic [63:0] ring_base(int unsigned ring);
-    return {reg_value(SELF_RING + 16'(ring * 16 + 4)), reg_value(SELF_RING + 16'(ring * 16))};
+    return {
+      reg_value(ring_register(ring, RING_BASE_HI)), reg_value(ring_register(ring, RING_BASE_LO))
+    };
   endfunction
 
   function automatic bit ring_enabled(int unsigned ring);
-    logic [31:0] value = reg_value(SELF_RING + 16'(ring * 16 + 12));
+    logic [31:0] value = reg_value(ring_register(ring, RING_CONTROL));
     return value[0];
   endfunction
 
   function automatic logic [31:0] ring_size(int unsigned ring);
-    return reg_value(SELF_RING + 16'(ring * 16 + 8));
+    return reg_value(ring_register(ring, RING_SIZE));
   endfunction
 
   // Cuts one record into bursts at 16 beats and at 4 KB boundaries
