@@ -376,17 +376,18 @@ Composed port budgets
 ---------------------
 
 The pieces below were laid out again with the port budgets that compose
-(minimum input delay 0, minimum output delay -26 ps). The other pieces have
-not yet been laid out with them, and their rows under Results come from the
-earlier constraint file, in which inputs and outputs both had a minimum
-delay of +130 ps. Those budgets left 260 ps of every link's hold check to
-neither side, so those rows do not show that hold is met between pieces.
-``kfs_ctrl`` ran on the RTL with the repaired PPS checker. Both rings of the
-DMA have not been laid out on the repaired ring geometry. The repair target
-column gives the hold margin that the run's repair used (the flow's 0 ps for
-runs that began before every piece was given 10 ps). Each row ran with two
-or three threads, beside up to four other layouts and the simulations of
-this tree.
+(minimum input delay 0, minimum output delay -26 ps), 29 of the 47. The other
+18 have not yet been laid out with them, and their rows under Results come
+from the earlier constraint file, in which inputs and outputs both had a
+minimum delay of +130 ps. Those budgets left 260 ps of every link's hold
+check to neither side, so those rows do not show that hold is met between
+pieces. ``kfs_ctrl`` ran on the RTL with the repaired PPS checker. Both rings
+of the DMA have not been laid out on the repaired ring geometry. The repair
+target column gives the hold margin that the run's repair used. Rows with 0
+began before every piece was given 10 ps and ran with the flow's default, so
+``make pnr`` on this tree repairs those pieces to 10 ps instead. Each row ran
+with two or three threads, beside up to four other layouts and the
+simulations of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -510,14 +511,14 @@ this tree.
      - 3,357
      - pass
    * - ``kfs_fft_cross:10:LATENCY=146``
-     - 20,490, 20,734
-     - 382.8
-     - 1,005.6
-     - 6.5
-     - -0.7
-     - 0
-     - 4,076
-     - fail
+     - 20,490, 20,745
+     - 383.9
+     - 994.1
+     - 28.5
+     - 11.2
+     - 10
+     - 5,479
+     - pass, second attempt
    * - ``kfs_stokes_channel:10``
      - 21,537, 21,755
      - 869.8
@@ -572,13 +573,108 @@ this tree.
      - 0
      - 5,060
      - pass
+   * - ``kfs_separate_pair:13``
+     - 4,652, 4,698
+     - 914.6
+     - 1,411.2
+     - 29.5
+     - 13.6
+     - 10
+     - 1,177
+     - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=3,LATENCY=118``
+     - 15,329, 15,641
+     - 512.9
+     - 1,228.8
+     - 26.8
+     - 10.0
+     - 10
+     - 3,515
+     - pass
+   * - ``kfs_fft_cmul:10``
+     - 9,209, 9,340
+     - 465.3
+     - 1,200.8
+     - 28.0
+     - 11.5
+     - 10
+     - 1,757
+     - pass
+   * - ``kfs_pfb_lane:10``
+     - 10,070, 10,159
+     - 720.8
+     - 1,321.3
+     - 38.5
+     - 15.1
+     - 10
+     - 1,988
+     - pass
+   * - ``kfs_stokes_frame:10``
+     - 2,152, 2,551
+     - 1,282.5
+     - 1,572.4
+     - 14.4
+     - 7.1
+     - 10
+     - 914
+     - pass
+   * - ``kfs_sk_channel:10``
+     - 8,452, 8,860
+     - 1,163.8
+     - 1,559.8
+     - 14.7
+     - 4.2
+     - 10
+     - 2,401
+     - pass
+   * - ``kfs_sk_eval:10``
+     - 8,163, 8,246
+     - 507.4
+     - 1,219.4
+     - 31.9
+     - 16.4
+     - 10
+     - 1,782
+     - pass
+   * - ``kfs_dedisp_port:10``
+     - 7,533, 7,635
+     - 440.4
+     - 710.3
+     - 31.8
+     - 10.5
+     - 10
+     - 3,447
+     - pass
+   * - ``kfs_dedisp_boxcar:10``
+     - 24,333, 24,912
+     - 413.6
+     - 914.6
+     - 31.4
+     - 12.2
+     - 10
+     - 4,369
+     - pass
+   * - ``kfs_dedisp_queue:10``
+     - 5,203, 5,681
+     - 809.6
+     - 937.8
+     - 28.1
+     - 9.8
+     - 10
+     - 2,461
+     - pass
 
 Every run had DRC 0 and no unrouted net. The first attempt at
 ``kfs_dedisp_select`` repaired hold to 0 ps and failed its BC removal check
 by 0.001 ps, on the reset input into ``held_merged_q`` (14,919 cells placed,
 15,053 final, setup +659.7/+1,282.4 ps, hold +9.6/-0.0 ps). The second, with
-the 10 ps target, passed. ``kfs_fft_cross`` also ran with the 0 ps target and
-failed BC hold by 0.7 ps, and it has not been laid out again.
+the 10 ps target, passed. The first attempt at ``kfs_fft_cross`` also
+repaired to 0 ps and failed BC hold by 0.7 ps (20,734 cells, setup
++382.8/+1,005.6 ps, hold +6.5/-0.7 ps), and the second, with 10 ps, passed.
+Four runs stopped for memory and are not counted as attempts: lane stage 1 in
+detailed routing, ``kfs_dma_axi_write``, ``kfs_fft_frame`` and
+``kfs_twiddle``. Lane stage 1 peaked at 9.9 GB, and the boxcar piece at about
+8 GB.
 
 Results
 -------
