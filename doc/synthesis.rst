@@ -217,8 +217,7 @@ search unit went from 120,142 cells and 16,379.9 µm² before the cuts to
 127,640 cells and 17,147.6 µm², most of it in the walk, whose lanes are now
 mapped as modules of their own (60,725 cells before, 68,055 after). Control
 went from 14,357 cells and 1,895.0 µm² before the search to 15,983 and
-2,109.0 µm². Their rows are those that ``syn/report.py`` printed from that
-run, and the totals are the sums of the rows. ``kfs_separate`` was
+2,109.0 µm². The totals are the sums of the rows. ``kfs_separate`` was
 synthesized once more after it was cut into the submodules of its layout
 pieces (``syn/run_synth.sh kfs_separate``, 50 seconds). Its cells went from
 41,938 to 40,797 and its cell area from 5,989.9 to 6,015.1 µm², with the same
@@ -235,6 +234,15 @@ the walk frame instantiates it. The unit went from 127,640 cells and
 macros, and its row and the totals below are from this run.
 ``kfs_filterbank`` was synthesized again on this tree as well (205 seconds,
 0.7 GB) and gave its row again.
+
+``kfs_ctrl`` and ``kfs_dma`` were synthesized again, one at a time, after the
+repairs of the PPS checker (``kfs_ctrl_pps``) and of the ring geometry copy
+(``kfs_dma_ring``), with ``KFS_SYNTH_JOBS=1 syn/run_synth.sh kfs_ctrl`` and
+then the same for ``kfs_dma`` (82 and 215 seconds, largest process 0.4 and
+0.6 GB, beside layout runs). Control went from 15,983 cells and 2,109.0 µm²
+to 16,251 cells and 2,145.5 µm², and the DMA from 88,602 cells and
+12,945.9 µm² to 92,178 cells and 13,252.6 µm², with the same bits and macros.
+Both rows are those that ``syn/report.py`` printed from these runs.
 
 Bits are logical bits as the RTL declares them, and macro bits are the
 nominal capacity of the stand-in macros that hold them. Cells are standard
@@ -328,31 +336,31 @@ cells, every instance of a kept module counted.
      - 786,432
      - 786,432
      - 96 fakeregfile_128x64
-     - 88,602
-     - 12,945.9
+     - 92,178
+     - 13,252.6
      - 26,418.0
-     - 159
+     - 215
    * - ``kfs_ctrl``
      - 0
      - 0
      - none
-     - 15,983
-     - 2,109.0
+     - 16,251
+     - 2,145.5
      - 0
-     - 251
+     - 82
    * - Total
      - 43,888,768
      - 44,438,272
      - 6,104 macros
-     - 1,694,105
-     - 230,469.0
+     - 1,697,949
+     - 230,812.2
      - 1,859,489.8
-     - 3,240
+     - 3,064
 
 Logical bits come from the elaborated hierarchy of every unit. Beside the
-synthesis of ``kfs_dedisp`` and ``kfs_ctrl`` we elaborated the other nine
-units on the RTL of this tree (``syn/run_synth.sh --elaborate``), and
-``syn/report.py`` then counted all eleven. The total is 43,888,768 bits against the limit of 44,000,000, which
+synthesis of ``kfs_ctrl`` and ``kfs_dma`` we elaborated the other nine
+units on the RTL of this tree (``syn/run_synth.sh --elaborate``, 6 seconds),
+and ``syn/report.py`` then counted all eleven. The total is 43,888,768 bits against the limit of 44,000,000, which
 leaves 111,232 bits. The search adds its delay curve (N/64 x 32, 65,536 bits)
 and its candidate queue (64 x 128, 8,192 bits) to the 43,815,040 bits of the
 design without it. Its buffers and per-trial state sit in the filterbank's
@@ -444,8 +452,8 @@ What was not run
   trees and times it, as the note on timing at 384 MHz describes.
 - The top level is not synthesized as one block, only unit by unit.
 - After the transient search was added, only ``kfs_filterbank``,
-  ``kfs_dedisp`` and ``kfs_ctrl`` were synthesized. The other eight units were
-  elaborated for the bit count and not synthesized again.
+  ``kfs_dedisp``, ``kfs_ctrl`` and ``kfs_dma`` were synthesized. The other
+  seven units were elaborated for the bit count and not synthesized again.
 - Flat synthesis of the units other than ``kfs_fft`` was not repeated on
   this RTL, so the area that hierarchy costs is not measured.
 - The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which

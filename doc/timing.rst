@@ -158,7 +158,7 @@ ran again by ``syn/timing_unit.sh`` after the changes described under
 Timing measures in the RTL, and once more, one at a time, after the PPS count
 of ``kfs_ctrl`` went into ``kfs_ctrl_pps`` and the run control of
 ``kfs_dedisp`` into ``kfs_dedisp_run`` (19 and 143 seconds, 0.3 and 0.7 GB
-peak, beside layout runs). Their rows are from these last runs.
+peak, beside layout runs).
 
 ``kfs_dedisp`` ran once more on the RTL of this tree (``syn/timing_unit.sh
 kfs_dedisp``, 850 seconds beside a CI run, 0.7 GB peak), after the walk frame
@@ -170,13 +170,21 @@ with 174.0 ps, and the boxcar running sums no longer set the unit's slack.
 The local reset release leaves the recovery checks of the walk frame
 1,918.2 ps.
 
+``kfs_ctrl`` and ``kfs_dma`` ran again, one at a time, by
+``syn/timing_unit.sh`` after the repairs of the PPS checker and of the ring
+geometry copy (58 and 294 seconds, 0.3 and 0.6 GB peak, beside layout runs),
+and their rows are from these runs. The worst path of ``kfs_ctrl`` is the
+same as before and went from 218.3 to 193.8 ps. The worst path of
+``kfs_dma`` still ends in a drop counter (``close_drop_count``), now from the
+publish pointer of ring 0, and went from 118.2 to 221.0 ps.
+
 ==================  =======  ======  =======  =======  ==================================================================================
 Unit                Cells    Slack   Input    Output   Worst path
 ==================  =======  ======  =======  =======  ==================================================================================
 ``kfs_ingress``     26,769   179.5   179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         631,537  161.4   726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
-``kfs_dma``         76,247   118.2   378.2    872.9    ring 1 ``length_words_s1`` to the drop counter ``close_drop_count``
-``kfs_ctrl``        12,144   218.3   218.3    218.3    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
+``kfs_dma``         77,137   221.0   563.9    937.6    ring 0 ``publish_ptr_q`` to the drop counter ``close_drop_count``
+``kfs_ctrl``        12,170   193.8   193.8    193.8    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
 ``kfs_twiddle``     5,732    555.7   839.1    1,194.6  inside the coarse-fine product
 ``kfs_filterbank``  60,260   2.8     2.8      2.8      ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
 ``kfs_dedisp``      103,157  174.0   174.0    174.0    ``filterbank_dedisp_value`` through the run end to the overlay request
@@ -191,12 +199,13 @@ Every unit meets the margin. The filterbank's worst path now runs from its
 frame input to the grant of the overlay port and leaves 2.8 ps. Its worst
 path between registers is still ``r3_ctx`` to ``u_pack.s1_low``, with
 317.8 ps. The next smallest slacks are those of ``kfs_stokes``, in its
-stage 2 partial products, and ``kfs_dma``. The overlay request of
+stage 2 partial products, and ``kfs_fft``. The overlay request of
 ``kfs_dedisp`` leaves 244.2 ps from a register and 174.0 ps from the value
 input through the run end (268.3 and 169.5 ps before the last changes to the
-search). In ``kfs_ctrl`` the path from the
-PPS window check through the count select leaves 482.9 ps at
-``ctrl_ingress_pps_count`` and 433.1 ps at ``apb_prdata``.
+search). In ``kfs_ctrl`` the path from the PPS phase (``u_pps.check_phase_q``)
+through the window end compare and the count select leaves 432.9 ps at
+``ctrl_ingress_pps_count`` and 378.7 ps at ``apb_prdata``, and its worst
+path between registers, into ``u_pps.pps_count_next_q``, leaves 319.9 ps.
 
 ``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
 ingest, on a path from the written-word count (``written_q``) through the
@@ -393,6 +402,17 @@ did not change. The check was not repeated after the last changes to
 script recurses without end on the loops between units, and the other units
 were not timed again.
 
+After the new runs of ``kfs_ctrl`` and ``kfs_dma`` we ran
+``syn/timing_links.py`` as ``make timing`` does, with no figures of the other
+nine units in ``build/timing``. It checked the 7 links between the two units,
+which all pass (worst margin 878.5 ps, ``dma_ctrl_head`` through the
+``kfs_ctrl`` read multiplexer to ``apb_prdata``), and failed because 51 nets
+to the other units could not be checked. With ``--bound`` for those nine
+units, from their rows above, it stopped on recursion. The links of
+``kfs_ctrl`` and ``kfs_dma`` to the other units were therefore not checked
+again on the repaired RTL, and the link tables above are from before the
+repairs.
+
 Not measured
 ------------
 
@@ -405,6 +425,6 @@ Not measured
   covered by the check above, with an estimate of 25 ps per gate level for
   the logic of ``kfs_top``.
 - After the transient search was added, only ``kfs_dedisp``,
-  ``kfs_filterbank``, ``kfs_ctrl`` and ``kfs_ingress`` were timed again, and
-  ``make timing`` was not run over every unit.
+  ``kfs_filterbank``, ``kfs_ctrl``, ``kfs_ingress`` and ``kfs_dma`` were timed
+  again, and ``make timing`` was not run over every unit.
 
