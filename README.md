@@ -150,9 +150,9 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 | X-only white noise 20 LSB rms, total Y power over total X power at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone at 0.1 fs, Y over X in the tone channel, reference model, 2^17 | 80 dB down | 86.9 dB | `make model` |
 | On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,888,768 bits, 111,232 below the limit, held in stand-in macros of 44,438,272 bits (the transient search adds 73,728) | `make synth` |
-| Standard cells and cell area at full size, per unit | reported | 1,694,105 cells and 230,469.0 µm² in all (macros 1,859,489.8 µm²), 122,343 cells of them in `kfs_dedisp` | `make synth` |
+| Standard cells and cell area at full size, per unit | reported | 1,697,949 cells and 230,812.2 µm² in all (macros 1,859,489.8 µm²), 122,343 cells of them in `kfs_dedisp` | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +2.8 ps (`kfs_filterbank`, frame input to the overlay grant) to +665.4 ps, every unit, `kfs_dedisp` +174.0 ps (value input through the run end to the overlay request) | `make timing` |
-| Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added, and not repeated after the last changes to `kfs_dedisp` (Known issues, `doc/timing.rst`) | `make timing` |
+| Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added, and not repeated after the last changes to `kfs_dedisp` or the repairs of `kfs_ctrl` and `kfs_dma`, whose 7 links between them pass with 878.5 ps at least (Known issues, Timing note) | `make timing` |
 | Ports of `kfs_top`, 2^10 | two 64-bit sample lanes with valid, APB4 32-bit, AXI4 128-bit master, PPS, noise-diode output, interrupt | driven and checked by the ADC, APB host, AXI4 slave and PPS models in every top-level run | `make coverage` |
 | Output congestion, 2^10 | no stall, whole records dropped and counted, none corrupted | `ring_full`, `ring_full_both`, `fifo_overflow` and `stop_restart` pass, with the drop counts of headers and counters as the model gives them | `make coverage` |
 | Sample ingress, 2^10 and 2^12 | alignment-pattern check, overrange counters, 256-bin histogram per polarization, tone-plus-noise test source | every output matches the model in every cycle (`ingress_unit`), and `pattern_overrange`, `histogram` and `test_source` pass | `make coverage` |
@@ -193,8 +193,8 @@ suite without coverage. The dB and LSB figures of the FFT and twiddle unit
 tests are those given in their notes.
 
 The figures of `make synth` and `make timing` were measured on the RTL of
-this tree, except those of `kfs_ctrl` and `kfs_dma`, which come from the RTL
-before the PPS checker and ring geometry repairs (Known issues). The `make targets` figures (`full_size`, `search_reference`, the
+this tree, `kfs_ctrl` and `kfs_dma` after the PPS checker and ring geometry
+repairs, with every other unit's figures from before them. The `make targets` figures (`full_size`, `search_reference`, the
 target measurements with `full_rate_full_size`, and the FFT unit test at
 2^17) were measured with the transient search in the tree, on the RTL with
 the walk frame's local reset release and before its last three changes
@@ -290,12 +290,12 @@ cannot reach.
   The largest of them need 10 to 21 GB each in routing, and ring 0 and the
   reorder halves must run alone on this machine. The 26 ps skew budget
   between pieces is not measured, because the top level is not laid out.
-- `kfs_ctrl` and `kfs_dma` were not synthesized or timed again after the PPS
-  checker and ring geometry repairs, and their netlist tests were not run
-  again, so their figures in the synthesis, timing and netlist notes are of
-  the RTL before them. The PPS repair adds one 32-bit register and adder,
-  and `syn/timing_unit.sh kfs_ctrl` on a copy gave +193.8 ps, against 218.3
-  ps before, on a path that does not pass through the PPS checker.
+- The check of paths between units was not repeated after the PPS checker
+  and ring geometry repairs. `kfs_ctrl` and `kfs_dma` were timed again alone
+  (+193.8 and +221.0 ps), and the 7 links between the two pass, but
+  `syn/timing_links.py` cannot check their 51 nets to the other units without
+  those units' figures in the same run, and with them given as bounds it
+  recurses on the loops between units.
 - A PPS_PERIOD write with an edge in its access cycle: the Interface note
   ignores that edge, and the model and the testbench's own PPS checker judge
   it with the old settings. No case puts an edge there.
