@@ -294,8 +294,8 @@ cannot reach.
   and ring geometry repairs. `kfs_ctrl` and `kfs_dma` were timed again alone
   (+193.8 and +221.0 ps), and the 7 links between the two pass, but
   `syn/timing_links.py` cannot check their 51 nets to the other units without
-  those units' figures in the same run, and with them given as bounds it
-  recurses on the loops between units.
+  those units' figures in the same run, nor with bounds (see the transient
+  search item below).
 - A PPS_PERIOD write with an edge in its access cycle: the Interface note
   ignores that edge, and the model and the testbench's own PPS checker judge
   it with the old settings. No case puts an edge there.
