@@ -9,9 +9,10 @@ line_goal=${COVERAGE_LINE_GOAL:-90}
 branch_goal=${COVERAGE_BRANCH_GOAL:-90}
 
 # The whole suite runs once, with coverage, and reports every test as make test
-# does. Only the tests that build RTL must write coverage data.
+# does. Only the tests that build RTL, the scripts under dv/, must write
+# coverage data.
 suite=${TESTS:-$(awk '!/^#/ && NF >= 3 {printf "%s ", $1}' dv/tests/suite.txt)}
-rtl_tests=$(awk -v names=" ${suite} " '!/^#/ && NF >= 3 && $3 != "python3" && index(names, " " $1 " ") {printf "%s ", $1}' dv/tests/suite.txt)
+rtl_tests=$(awk -v names=" ${suite} " '!/^#/ && NF >= 3 && $3 ~ /^dv\// && index(names, " " $1 " ") {printf "%s ", $1}' dv/tests/suite.txt)
 if [[ -z ${rtl_tests} ]]; then
   echo "FAIL coverage: no test that builds RTL is selected"
   exit 1
