@@ -107,8 +107,13 @@ tests at a time and the mutants with four workers.
 In the last CI run, with the formal jobs one after another, ``make ci`` took
 3,234 s.
 
-The last run of ``.ci/run``, on a clean clone of this tree, before its last
-changes to the notes and the README, passed every step in 1,731 s (28 minutes
+The last run of ``.ci/run`` here, on a clean clone of this tree beside one
+layout run, took 3,790 s (coverage 2,418 s with 21 of 21 tests and the
+top-level suite 107 of 107 runs, mutants 1,221 s, formal beside them, all 36
+tasks passing). Its coverage step failed because it asked coverage data of
+``link_hold``, which builds no RTL. The script now asks it only of the
+suite's scripts under ``dv/``, and its report step on the same data passes.
+An earlier run, before the changes to the notes and the README, passed every step in 1,731 s (28 minutes
 51 seconds), with nothing else heavy on the machine after its first minute: lint 25 s, elab 32 s, coverage
 1,087 s (20 of 20 tests, the top-level suite 100 of 100 runs,
 ``dedisp_run_unit`` 353 s), mutants 586 s (47 of 48 caught and the survivor
@@ -122,7 +127,7 @@ exclusion, failed coverage on that file alone and passed the rest in 2,084 s. On
 before the search, two runs took 1,829 s and 1,651 s. An earlier run, beside two layout runs that held free memory under 2
 GB, failed on two time limits: the coverage build of the control unit test
 passed its 600 s limit (it takes about 8 minutes on a loaded machine), and the
-``ctrl`` proof its 10-minute sby limit. Both limits were raised (900 s and 30
+``ctrl`` proof its 10-minute sby limit. Both limits were raised (now 1,800 s and 60
 minutes).
 
 An earlier rehearsal, beside layout runs, a netlist build and a full-size

@@ -99,7 +99,7 @@ limit, and sby runs at most two processes of one job at a time (``sby -j 2``,
 ``FORMAL_JOBS``), so the whole run uses at most fourteen. The times in the table
 for ``dma``, ``record`` and ``reach`` come from an earlier run of ``make ci``,
 in which those jobs and ``ctrl`` ran one after another and took 40 minutes 46
-seconds. The ``pair`` and ``table`` times come from runs of those
+seconds, before the DMA harnesses let the host move a disabled ring. The ``pair`` and ``table`` times come from runs of those
 jobs alone, given in their sections, and the ``dedisp`` times and those of
 the two curve tasks from the runs under Transient search harnesses. Each is the elapsed time sby reports
 for the task, so it includes building the model and waiting for a slot. The
@@ -138,9 +138,10 @@ limit is now 60 minutes. A task that reaches it still fails. Every other
 task of that rehearsal passed. The ``reach`` job run again on its own with
 the new limit, still beside layout runs, passed both tasks, ``reach0`` in
 22 minutes 8 seconds and ``reach1`` in 30 minutes 22 seconds (1.9 GB).
-``make formal`` on a clean clone of this tree, with only one layout run
-beside it, passed every task in 18 minutes 51 seconds with the four jobs side
-by side.
+In the last run of ``.ci/run``, on a clean clone of this tree beside the
+suite, the mutants and one layout run, every task passed. The longest were
+``pair reach1`` (2,630 s), ``pair reach0`` (2,570 s) and ``pair words1``
+(2,005 s), so the table's times do not hold on a loaded machine.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
