@@ -1248,7 +1248,7 @@ package kfs_tb_pkg;
         longint bytes;
         bit complete = 1;
         if ($isunknown(first)) return;
-        if (first[31:16] != 16'h4B46 || first[15:8] != 8'd1 || first[7:0] != 8'(ring)) return;
+        if (first[31:0] != {HEADER_MAGIC, HEADER_VERSION, 8'(ring)}) return;
         bytes = (longint'(first[63:32]) + 15) / 16 * 16;
         if (bytes <= HEADER_BYTES || total + bytes >= size[ring]) return;
         for (longint step = 0; step < bytes; step += 16)
