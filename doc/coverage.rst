@@ -5,8 +5,8 @@ We measure line and branch coverage of the RTL with Verilator's own
 instrumentation, and we check the test plan's cover points with a module bound
 into the top-level testbench. ``make coverage`` runs the whole flow
 (``scripts/coverage.sh``). It fails when a figure is below 90%, when a cover
-point is missed, and when any of its checks cannot run. Every figure in this
-note comes from ``make coverage``.
+point is missed, and when any of its checks cannot run. The coverage figures
+in this note come from ``make coverage`` and the CI run times from ``.ci/run``.
 
 Method
 ------
@@ -15,8 +15,10 @@ The flow copies the source tree to ``build/coverage/tree`` and runs there every
 test of ``dv/tests/suite.txt``, with the same runner and the same pass, fail and
 known-issue report as ``make test``. This run is the only run of the suite in
 ``make ci``. The copy gives one consistent snapshot and keeps the coverage
-builds apart from the ordinary ones in ``build/``. Every test except the
-reference model's own builds RTL and must write coverage data.
+builds apart from the ordinary ones in ``build/``. Every test run by a shell
+script under ``dv/`` builds RTL and must write coverage data. The reference
+model's own tests, which are Python, and the constraint check ``link_hold``
+in ``syn/`` build none.
 
 - Every test script reads ``COVERAGE_DIR``. When it is set, the Verilator build
   adds ``--coverage-line --coverage-user`` and each simulation writes its
@@ -44,7 +46,7 @@ search's curve, walk and boxcar tests (up to 13). The top level runs at 10,
 
 The script fails when:
 
-- a test of the suite fails or writes no database,
+- a test of the suite fails, or a test that builds RTL writes no database,
 - a line of the merged database is not understood,
 - an exclusion has no reason, matches no point, or matches a point that was hit,
 - a file under ``rtl/`` has no points and no whole-file entry, or has points
@@ -68,85 +70,30 @@ once, and four tests of the suite run at a time (``TEST_JOBS``). The
 top-level testbench is built with Verilator ``-j`` at half the cores
 (``KFS_TB_BUILD_JOBS``), and its scenarios also run on half the cores
 (``KFS_TB_JOBS``). Unit test builds and the four mutant workers keep ``-j 2``.
+The time limits of the suite and of the formal jobs only catch a hang.
 
-Before the transient search added its cases and unit tests, we measured
-every step once with ``/usr/bin/time -v`` at ``nice -n 10`` on the
-development machine (the search's 12 mutant rows were timed later), while
-layout runs held its load average at 13 to 17 on eight cores and 12 to 19 GB
-of its memory. Wall times are therefore longer
-than CI will see, and CPU times are the better guide. Peak memory is that of
-the largest single process. The unit test run was paused for 11 minutes
-42 seconds during the ``-j 4`` build, and its wall time leaves the pause out.
+The last run of ``.ci/run`` was on a clean clone of this tree with CI=true
+and an empty HOME, beside one layout run. It took 3,790 s.
 
-==============================================  ===========  ========  ===========
-Step                                            Wall time    CPU time  Peak memory
-==============================================  ===========  ========  ===========
-top-level testbench build, coverage, ``-j 2``   23 min 25 s  1,099 s   0.95 GB
-top-level testbench build, coverage, ``-j 4``   10 min 5 s   809 s     0.87 GB
-69 top-level runs at 2^10, two at a time        8 min 42 s   748 s     0.50 GB
-one top-level run, median                       11 s         9 s       0.09 GB
-``sk_long``, the longest top-level run          53 s         45 s      0.50 GB
-12 unit tests with coverage, one at a time      29 min 35 s  2,055 s   0.73 GB
-``ram_unit`` (its macro build is one compile)   11 min 5 s   563 s     0.73 GB
-four mutants (ids 1, 5, 21, 28), one at a time  8 min 2 s    623 s     0.61 GB
-six mutants (ids 35 to 40), two at a time       2 min 49 s   322 s     0.31 GB
-12 mutants (ids 41 to 52), one at a time        7 min 50 s   753 s     0.66 GB
-``make lint``                                   23 s         14 s      0.14 GB
-``make elab``                                   44 s         30 s      0.64 GB
-formal jobs one after another                   42 min 22 s  2,835 s   1.9 GB
-==============================================  ===========  ========  ===========
+========  =================  ====================================================
+Step      Wall time          Result
+========  =================  ====================================================
+lint      53 s               pass
+elab      95 s               pass
+coverage  2,418 s            21 of 21 tests pass, the top-level suite 107 of 107
+                             runs, and the step fails (below)
+mutants   1,221 s            pass
+formal    beside the others  36 of 36 tasks pass
+========  =================  ====================================================
 
-At that point the whole of ``make ci`` needed about 10,400 s of CPU time:
-2,835 for formal, 1,560 for the top-level suite, 2,055 for the unit tests,
-about 3,900 for the 36 mutants (3,600 estimated for the first 30 from the
-four above and the unit tests, 322 measured for the other six) and 45 for
-lint and elab. The longest
-single chain in the formal jobs is the task ``reach1``, one solver process
-for about 18 minutes. The other targets run in sequence, coverage with four
-tests at a time and the mutants with four workers.
-In the last CI run, with the formal jobs one after another, ``make ci`` took
-3,234 s.
+The coverage step failed because it asked coverage data of ``link_hold``,
+which builds no RTL. The script now asks it only of the shell scripts under
+``dv/``, and its report step, run again on the same data, passes.
 
-The last run of ``.ci/run`` here, on a clean clone of this tree beside one
-layout run, took 3,790 s (coverage 2,418 s with 21 of 21 tests and the
-top-level suite 107 of 107 runs, mutants 1,221 s, formal beside them, all 36
-tasks passing). Its coverage step failed because it asked coverage data of
-``link_hold``, which builds no RTL. The script now asks it only of the
-suite's scripts under ``dv/``, and its report step on the same data passes.
-An earlier run, before the changes to the notes and the README, passed every step in 1,731 s (28 minutes
-51 seconds), with nothing else heavy on the machine after its first minute: lint 25 s, elab 32 s, coverage
-1,087 s (20 of 20 tests, the top-level suite 100 of 100 runs,
-``dedisp_run_unit`` 353 s), mutants 586 s (47 of 48 caught and the survivor
-proved equivalent, see Mutants below) and formal beside them, all 36 tasks
-passing. A run on this tree before the commit case of ``dedisp_run_unit``
-was added passed in 1,704 s. The run of the tree before the run-control
-test, beside layout runs that held 10 to 15 GB and a full-size simulation,
-took 2,856 s. A rehearsal before that one, on the tree before
-``kfs_dedisp_walk``, which only wires its frame and lanes, had a whole-file
-exclusion, failed coverage on that file alone and passed the rest in 2,084 s. On the tree
-before the search, two runs took 1,829 s and 1,651 s. An earlier run, beside two layout runs that held free memory under 2
-GB, failed on two time limits: the coverage build of the control unit test
-passed its 600 s limit (it takes about 8 minutes on a loaded machine), and the
-``ctrl`` proof its 10-minute sby limit. Both limits were raised (now 1,800 s and 60
-minutes).
-
-An earlier rehearsal, beside layout runs, a netlist build and a full-size
-timing run, took 64 minutes 49 seconds. There the formal task ``reach1`` ran
-past its then 30-minute limit and ``ram_unit`` came within 8 s of its
-1,800 s limit, so both limits are now an hour. The limits only catch a hang.
-
-The mutant table has 48 rows, 24 in control logic and 24 in data. The first
-30 held 18 rows in control logic and 12 in data, and six data rows (ids 35 to
-40, in the Stokes, ingress, PFB, separation and SK units) were drawn afterwards
-to bring the table to half. The transient search added 12 rows (ids 41 to 52,
-see Mutants below).
-Row 39 issues extra reads on a single-port bank whose data the unit
-discards, and only the separation checker's assertions catch it. The unit
-test's data checks pass on it with the checker unbound.
-
-Half an hour can still be exceeded on a machine with six cores or fewer,
-where the CPU time alone fills nearly 30 minutes, or beside heavier work, as
-in the earlier rehearsal.
+We have not run ``.ci/run`` whole since that change. Beside a layout run it
+missed the aim of half an hour, and no run of this tree was made on an
+otherwise idle machine. The time of each test, CPU time and peak memory are
+not given for this tree.
 
 Exclusions
 ----------
@@ -191,7 +138,9 @@ past the table at power-up.
 Results
 -------
 
-The run of ``make coverage`` in the last ``.ci/run`` gives:
+The last ``.ci/run`` gives 99.1% of lines and 98.2% of branches in all. The
+figures per unit below, and their totals, are from an earlier run with 20
+tests and 100 top-level runs.
 
 ==========  ==================  ==================
 Unit        Lines               Branches
@@ -348,6 +297,14 @@ script builds ``build/mutant_eqy/mutant_<id>``, with ``gold`` linked to
 there. The run fails unless eqy reports PASS. A failed or undecided proof, a
 time-out, a missing eqy or proof file and a row whose line is gone all count
 as failures.
+
+The table has 48 rows, 24 in control logic and 24 in data. The first 30 held
+18 rows in control logic and 12 in data, and six data rows (ids 35 to 40, in
+the Stokes, ingress, PFB, separation and SK units) were drawn afterwards to
+bring the table to half. The transient search added rows 41 to 52 (below).
+Row 39 issues extra reads on a single-port bank whose data the unit
+discards, and only the separation checker's assertions catch it. The unit
+test's data checks pass on it with the checker unbound.
 
 Row 22 is the one survivor. It changes the restart value of
 ``ended_integ_first`` in ``kfs_sk_schedule`` from 0 to 1. The field is

@@ -36,8 +36,8 @@ stream (see Transient search below).
   Twiddles are 16-bit, octant-folded coarse-fine, within one LSB. The
   requirements name a multi-path delay commutator, but on the PFB's lane order
   it needs 1.5N-8 delay words and would put the SRAM at 46.2 Mbit, so the
-  lanes use delay feedback with exactly N-8 words (design review, first
-  table).
+  lanes use delay feedback with exactly N-8 words (Design review note, First
+  review).
 - Separation of the two real spectra from the packed complex one, in
   natural channel order. Bin 0 is its own partner. Bin N/2, the other
   self-paired bin, lies outside the N/2 channels and is dropped.
@@ -57,7 +57,7 @@ stream (see Transient search below).
 
 Added after release 1.0. `kfs_dedisp` sits beside the filterbank and searches
 its output values for dispersed pulses while the filterbank runs with C of
-16 or more (`doc/dedisp.rst`, the Transient search note).
+16 or more (Transient search note).
 
 - Incoherent dedispersion over N_DM = 16 to 256 trial dispersion measures,
   in groups of 16 trial lanes. Channel o of trial d lags by
@@ -90,22 +90,23 @@ its output values for dispersed pulses while the filterbank runs with C of
   filterbank's, pushes the held candidate and keeps the queue. Reset empties
   the queue.
 
-The specification is in `doc/`: `interface.rst` for the pins, registers and
-record formats, one note per unit, and `design_review.rst` for the review
-findings and their tests. `sw/kfs_regs.h` is the register header for software.
+The specification is in `doc/`: the Interface note for the pins, registers
+and record formats, one note per unit, and the Design review note for the
+review findings and their tests. `sw/kfs_regs.h` is the register header for
+software.
 
 ## Build and test
 
 The test command is `make ci`. It runs the targets below, with the formal jobs
-beside the others, as the coverage note describes under Run time in CI. The
-suite runs once, inside `make coverage`, which reports every test as `make test` does. `make test`
-runs the same suite without coverage, for use during development.
+beside the others (Coverage note, Run time in CI). The suite runs once,
+inside `make coverage`, which reports every test as `make test` does.
+`make test` runs the same suite without coverage, for use during development.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design at `LOG2_POINTS` 10 and 17, and Verible formatting of every SystemVerilog file under `rtl/` and `dv/` |
 | `make elab` | Yosys reads the design at 10 and 17 and fails on a latch, loop, undriven or multiply driven net |
-| `make coverage` | every test of `dv/tests/suite.txt` (the model's own tests, each unit test, and the top-level suite at 2^10, 2^12 and 2^13), built with Verilator coverage, then the merged figures, exclusions and cover points |
+| `make coverage` | every test of `dv/tests/suite.txt` (the model's own tests, each unit test, the constraint check `link_hold`, and the top-level suite at 2^10, 2^12 and 2^13), built with Verilator coverage, then the merged figures, exclusions and cover points |
 | `make formal` | the SymbiYosys jobs in `formal/` (shadow-register commit, DMA outstanding writes and record atomicity for each ring and both together, table answers within their bound, the search's overlay port and candidate queue) |
 | `make mutants` | the planted-fault table `dv/mutants/mutants.tsv` against the tests named in it, and the eqy proof of each waived row (`dv/mutants/*.eqy`) |
 
@@ -121,8 +122,10 @@ Other targets run outside CI because they take long.
 | `make netlist` | each entry of `NETLIST_UNITS` (units, or layout pieces with their size and parameters) synthesized as for layout, played in the top-level testbench against the model, and started from X in Icarus |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and SciPy, Verible, Icarus Verilog for the netlist reset check,
-and the OpenROAD flow scripts for `make synth`, `make timing` and `make pnr`. `.ci/run` installs the Python packages.
+Python 3 with NumPy and SciPy, Verible, OpenSTA (`sta`) for `link_hold`,
+Icarus Verilog for the netlist reset check, and the OpenROAD flow scripts for
+`make synth`, `make timing` and `make pnr`. `.ci/run` installs the Python
+packages.
 
 ## Verification
 
@@ -133,10 +136,11 @@ model and an AXI4 memory slave with random ready and late responses, and its
 scoreboard compares every published record with the model, field by field.
 Every unit also has a testbench of its own. Checker modules with concurrent
 assertions are bound into every test, and every test starts from random
-initial state on fixed seeds. The model computes the transient search's
-queue entries, drop count, refusals and counters from the Transient search
-note, written by verifiers who read no RTL body, and a NumPy brute-force
-dedispersion of the model's filterbank values checks its dedispersed series.
+initial state on fixed seeds. The model's part for the transient search,
+written from the Transient search note by verifiers who read no RTL body,
+gives the queue entries, drop count, refusals and counters, and a NumPy
+brute-force dedispersion of the model's filterbank values checks its
+dedispersed series.
 
 ## Measured results
 
@@ -188,10 +192,8 @@ dedispersion of the model's filterbank values checks its dedispersed series.
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the last `.ci/run` on a clean clone of
 this tree, before the last changes to the README and the notes and to the
-coverage script's list of tests that must write coverage data. The
-suite runs once there, inside `make coverage`, and `make test` runs the same
-suite without coverage. The dB and LSB figures of the FFT and twiddle unit
-tests are those given in their notes.
+coverage script's list of tests that must write coverage data. The dB and
+LSB figures of the FFT and twiddle unit tests are those given in their notes.
 
 The figures of `make synth` and `make timing` were measured on the RTL of
 this tree, `kfs_ctrl` and `kfs_dma` after the PPS checker and ring geometry
@@ -205,8 +207,7 @@ machine, so they ran again on their own once it was (23 minutes, 1.5 GB).
 Every figure came out as on the tree of release 1.0. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
 and `kfs_separate` were synthesized and timed again after their busy outputs
 were added, and `kfs_integrator` after its lost-record mark and `kfs_separate` after its cut
-into layout pieces, as the notes on
-synthesis and timing say. Units are timed one at a
+into layout pieces (Synthesis note, Timing note). Units are timed one at a
 time before placement, so the top level is not timed as one block and hold is
 checked only in layout.
 
@@ -216,11 +217,11 @@ on the RTL plays X-only noise only. Its figure is the total Y power over the
 total X power, 80.06 dB before rounding, so it clears its line by less than
 0.1 dB.
 
-`doc/synthesis.rst` gives the bits, macros, cells and area per unit,
-`doc/timing.rst` the slack per unit and the check of paths between units,
-`doc/coverage.rst` the coverage and run times, `doc/formal.rst` the proofs,
-`doc/layout.rst` the layout pieces, `dv/model/README.rst` the model's
-figures and `dv/netlist/README.rst` the netlist tests.
+The Synthesis note gives the bits, macros, cells and area per unit, the
+Timing note the slack per unit and the check of paths between units, the
+Coverage note the coverage and run times, the Formal proofs note the proofs,
+the Layout note the layout pieces, the Reference model note the model's
+figures and the Netlist tests note the netlist tests.
 
 ## Layout
 
@@ -259,8 +260,8 @@ every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
 detected and halts the DMA, except for the one case listed below. Every
 layout piece of release 1.0 passed sign-off with the port budgets of that
-release, whose minimum delays did not compose between pieces. Release 1.0 is the tree tagged
-`v1.0`, without the transient search.
+release, whose minimum delays did not compose between pieces. Release 1.0 is
+the tree at commit 6fdab27, without the transient search.
 
 The transient search was added after release 1.0. It runs at the top level
 against the model at 2^12 and 2^13 and in the reference configuration at
@@ -333,7 +334,7 @@ cannot reach.
   illegal a record may be published before its last words are written. No
   AXI4 master with one ID can see this.
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
-  interface note, Commit), so the earliest spectrum that a commit made after
+  Interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
 - The transient search: `make targets` ran on the RTL with the walk frame's
   local reset release, before three later changes to the search (the
@@ -358,6 +359,6 @@ cannot reach.
   logic, rows may not leave the table, so six data rows were drawn to bring
   it to half. The search's 12 rows were drawn on its new lines only, in
   `rtl/dedisp` and in the lines it added to the filterbank and control
-  (`doc/coverage.rst`, Mutants).
+  (Coverage note, Mutants).
 - The cover point `filterbank_record_aborted` is reached only in the
   filterbank unit test (`dv/coverage/known_missed.txt` gives the reason).
