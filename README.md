@@ -236,7 +236,7 @@ in routing. Most pieces are at `LOG2_POINTS`=10. `kfs_separate` and ring 0
 of `kfs_dma` are at 13, where their RAM banks are macros rather than flops.
 The reorder banks of `kfs_separate` take one macro each there (32 per half
 of the buffer), because a half with four small macros per bank needed more
-memory in detailed routing than this machine has (`doc/layout.rst`, Reorder
+memory in detailed routing than this machine has (Layout note, Reorder
 buffer). At full size the shape of those banks does not change.
 Units that stay larger at 10 (the FFT, PFB, Stokes, SK and DMA) only connect
 submodules, and those are laid out one by one. Every flop of the design sits
@@ -244,7 +244,7 @@ in some piece, the reset synchronizer of `kfs_top` included, and the only
 gates outside the pieces are two of `kfs_top` (the OR into `chain_busy` and
 the AND of the spectrum overflow). A piece takes the parameters of its
 instances, so the FFT pieces carry the `LATENCY` that `kfs_fft` gives each
-lane stage, rotator frame and the cross-lane stage at 10. `doc/layout.rst`
+lane stage, rotator frame and the cross-lane stage at 10. The Layout note
 lists the pieces with their cell counts and results.
 
 The minimum port delays compose across a link (Synthesis note,
