@@ -9,8 +9,8 @@ The block forms full Stokes, excises RFI by spectral kurtosis, integrates
 long spectra and writes them, with a requantized filterbank stream, into two
 host rings over AXI4. The RTL is SystemVerilog for the ASAP7 flow, and one
 top-level parameter, `LOG2_POINTS` (10 to 17, default 17), scales every unit.
-After release 1.0 the block gained a transient search on the filterbank
-stream (see Transient search below).
+The block also searches the filterbank stream for dispersed pulses (see
+Transient search).
 
 ```
  ADC X,Y ──> ingress ──> PFB ──> FFT ──> reorder and ──> Stokes ──> SK ──> integrator ──┐
@@ -55,9 +55,9 @@ stream (see Transient search below).
 
 ## Transient search
 
-Added after release 1.0. `kfs_dedisp` sits beside the filterbank and searches
-its output values for dispersed pulses while the filterbank runs with C of
-16 or more (Transient search note).
+`kfs_dedisp` sits beside the filterbank and searches its output values for
+dispersed pulses while the filterbank runs with C of 16 or more (Transient
+search note).
 
 - Incoherent dedispersion over N_DM = 16 to 256 trial dispersion measures,
   in groups of 16 trial lanes. Channel o of trial d lags by
@@ -83,8 +83,8 @@ its output values for dispersed pulses while the filterbank runs with C of
 - The buffers, the per-trial state and a store of two time samples live in
   the filterbank accumulator above word N/256, through a port of lowest
   priority that leaves the filterbank's cycles and its table answer bound
-  unchanged. The search adds only the delay curve (65,536 bits) and the
-  candidate queue (8,192 bits) to the SRAM. It has no pin of its own.
+  unchanged. The search adds only the delay curve and the candidate queue to
+  the SRAM. It has no pin of its own.
 - The search settings are shadow registers and commit with the rest at the
   armed spectrum. A STOP or a commit ends the search's run with the
   filterbank's, pushes the held candidate and keeps the queue. Reset empties
@@ -153,7 +153,7 @@ dedispersed series.
 | SK flagged fraction on Gaussian noise, M = 16, false-alarm rate 0.01 (thresholds 5,107 and 15,473), 2^17 | within 25% | 0.0097 | `make targets` |
 | X-only white noise 20 LSB rms, total Y power over total X power at the separation output, 2^17 | 80 dB down | 80.1 dB | `make targets` |
 | X-only tone at 0.1 fs, Y over X in the tone channel, reference model, 2^17 | 80 dB down | 86.9 dB | `make model` |
-| On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,888,768 bits, 111,232 below the limit, held in stand-in macros of 44,438,272 bits (the transient search adds 73,728) | `make synth` |
+| On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,888,768 bits, 111,232 below the limit, held in stand-in macros of 44,438,272 bits | `make synth` |
 | Standard cells and cell area at full size, per unit | reported | 1,697,949 cells and 230,812.2 µm² in all (macros 1,859,489.8 µm²), 122,343 cells of them in `kfs_dedisp` | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +2.8 ps (`kfs_filterbank`, frame input to the overlay grant) to +665.4 ps, every unit, `kfs_dedisp` +174.0 ps (value input through the run end to the overlay request) | `make timing` |
 | Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added, and not repeated after the last changes to `kfs_dedisp` or the repairs of `kfs_ctrl` and `kfs_dma`, whose 7 links between them pass with 878.5 ps at least (Known issues, Timing note) | `make timing` |
@@ -175,7 +175,7 @@ dedispersed series.
 | Corner cases, 2^10 | tones at DC and N/2, full-scale square wave, armed changes while running, PPS missing or doubled, ring full across several integrations, reset mid-spectrum | `tones_dc_nyquist`, `square_overflow`, `commit_running`, `commit_each`, `commit_m_range`, `pps_missing`, `pps_doubled`, `ring_full`, `ring_full_both` and `reset_mid_spectrum` pass | `make coverage` |
 | Reset, 2^10 | reset alone, in mid-traffic, and an access in the first cycle after it ends | `reset_first_cycle` (accesses in the first cycle after `rst_n` rises and after the internal reset releases), `reset_mid_spectrum`, `halt_reset_running` and the reset probe pass, as do the reset cases of the ingress, PFB, separation, DMA and control unit tests | `make coverage` |
 | Transient search, top level at 2^12 (14 cases) and 2^13 (`search_heaviest_13`, V = 256) | a dispersed pulse found at its trial, width and time, Gaussian noise, the queue past 64 with drops, back-to-back pops, commit, stop and reset in mid-search, a commit from the heaviest load to C = 1 and to a faster S, gains after the curve, a curve with its smallest entry above 0, a restart after a pulse, a curve write right after CHAIN_BUSY falls, every refusal, a curve write while running, the heaviest admitted load | the 15 cases pass: queue entries in order, drop counts, SEARCH_STATUS, interrupts and counters match the model, every filterbank record matches it, and the pulse cases match the NumPy brute force. `kfs_dedisp_checker` asserts the walk deadline, the overlay port and the queue in every run | `make coverage` |
-| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | admitted; 850 of 850 ring 1 records and the queue readouts match the model; the model's queue holds 11 entries, the best at trial 37, width 2^3 = 8 and spectrum 603 (the pulse was planted at trial 37, width 8 and output time 300), its series match the NumPy brute force, and the float search finds the pulse at S/N 21.9. The case ran in `make targets` on the RTL with the walk frame's local reset release, before the last three changes to the search (Known issues), largest process 2.2 GB | `make targets` |
+| Transient search, reference configuration at 2^17 (`search_reference`: V = 4,096, C = 16, S = 2, 8 bits, N_DM = 64, W = 8, delays 0 to 819, 850 records) | admitted, no time sample skipped, the pulse found at its trial, width and time, the queue as the model gives it | admitted; 850 of 850 ring 1 records and the queue readouts match the model; the model's queue holds 11 entries, the best at trial 37, width 2^3 = 8 and spectrum 603 (the pulse was planted at trial 37, width 8 and output time 300), its series match the NumPy brute force, and the float search finds the pulse at S/N 21.9, largest process 2.2 GB | `make targets` |
 | Transient search, SRAM added | the total at or below 44,000,000 bits with the new arrays in the report | delay curve 65,536 bits (8 fakeram7_256x32) and candidate queue 8,192 bits (2 fakeregfile_64x64), total in the SRAM row | `make synth` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
@@ -187,35 +187,34 @@ dedispersed series.
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 3,350 s in CI for an earlier tree, without `link_hold`, `ring_geometry_early` and `pps_tolerance_sweep`. The last `.ci/run` here, on a clean clone of this tree with CI=true and an empty HOME, beside one layout run, took 3,790 s (lint 53 s, elab 95 s, coverage 2,418 s, mutants 1,221 s, formal beside them) and failed only in the coverage step, which required coverage data from `link_hold`; with that fixed, the report step run again on the same data passed (Known issues) | `make ci` |
 | Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 29 of 47 pieces are laid out again and pass, among them `kfs_ctrl` on the repaired PPS checker (17,424 cells, setup +438.2/+761.1 ps, hold +19.0/+6.5 ps at WC/BC), the cross-lane stage on its second attempt (20,745 cells, hold +28.5/+11.2 ps), lane stages 3 to 6, `kfs_fft_cmul`, the rotator and index pieces, `kfs_pfb_lane`, `kfs_stokes_channel`, `kfs_stokes_frame`, `kfs_sk_channel`, `kfs_sk_eval`, `kfs_separate_frame`, `kfs_separate_pair`, `kfs_rst_sync` and six search pieces. Thirteen of them repaired hold to the flow's 0 ps, before every piece was given 10 ps. The other 18 pieces, both DMA rings among them, passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Layout note, Composed port budgets) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check. No netlist of `kfs_top` as one block exists | `make netlist` |
+| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the last `.ci/run` on a clean clone of
-this tree, before the last changes to the README and the notes and to the
-coverage script's list of tests that must write coverage data. The dB and
-LSB figures of the FFT and twiddle unit tests are those given in their notes.
+this tree, before the last changes to the coverage script's list of tests
+that must write coverage data, to the testbench host's header check of a held
+record, and to the README and the notes. The dB and LSB figures of the FFT
+and twiddle unit tests are those given in their notes.
 
-The figures of `make synth` and `make timing` were measured on the RTL of
-this tree, `kfs_ctrl` and `kfs_dma` after the PPS checker and ring geometry
-repairs, with every other unit's figures from before them. The `make targets` figures (`full_size`, `search_reference`, the
-target measurements with `full_rate_full_size`, and the FFT unit test at
-2^17) were measured with the transient search in the tree, on the RTL with
-the walk frame's local reset release and before its last three changes
-(Known issues). That run took 39 minutes with its largest process at 2.2 GB,
-and its target measurements stopped because SciPy was not installed on the
-machine, so they ran again on their own once it was (23 minutes, 1.5 GB).
-Every figure came out as on the tree of release 1.0. `make synth` ran every unit one at a time in 84 minutes, `kfs_fft`
-and `kfs_separate` were synthesized and timed again after their busy outputs
-were added, and `kfs_integrator` after its lost-record mark and `kfs_separate` after its cut
-into layout pieces (Synthesis note, Timing note). Units are timed one at a
-time before placement, so the top level is not timed as one block and hold is
-checked only in layout.
+The `make synth` and `make timing` rows of `kfs_ctrl`, `kfs_dma` and
+`kfs_dedisp`, the `make synth` row of `kfs_filterbank` and the SRAM bits of
+every unit were measured on the RTL of this tree. The other units' rows come
+from earlier runs. Since then their RTL has changed only in checkers and
+comments, in search additions to the package that they do not use, and in a
+RAM wrapper option that gives the same macros at full size. The top level is
+not timed as one block. Hold is checked in layout, piece by piece, and between
+pieces it follows from the port budgets (see Layout).
+
+The `make targets` figures (`full_size`, `search_reference`, the target
+measurements with `full_rate_full_size`, and the FFT unit test at 2^17) were
+measured on the RTL with the walk frame's local reset release. That RTL
+predates the walk frame's one-hot lane select, which keeps its function, the
+two run-end fixes of the search, which touch only refused runs and a run end
+in the verdict cycle (Design review note, Run end in the RTL), and the repairs
+of the PPS checker and the ring geometry.
 
 Figures are measured on the RTL, except the X-only tone and the model checks
-in the row on targets in CI, which are the reference model's. The target run
-on the RTL plays X-only noise only. Its figure is the total Y power over the
-total X power, 80.06 dB before rounding, so it clears its line by less than
-0.1 dB.
+in the row on targets in CI, which are the reference model's.
 
 The Synthesis note gives the bits, macros, cells and area per unit, the
 Timing note the slack per unit and the check of paths between units, the
@@ -258,20 +257,10 @@ alone and joined in OpenSTA to show it.
 Every feature of the requirements is built and runs at the top level, and
 every target is met or listed below. No data corruption or hang is known
 with an AXI slave that keeps the AXI4 rules, and a slave that breaks them is
-detected and halts the DMA, except for the one case listed below. Every
-layout piece of release 1.0 passed sign-off with the port budgets of that
-release, whose minimum delays did not compose between pieces. Release 1.0 is
-the tree at commit 6fdab27, without the transient search.
-
-The transient search was added after release 1.0. It runs at the top level
-against the model at 2^12 and 2^13 and in the reference configuration at
-2^17, and its synthesis, timing, formal proofs and mutant rows are in the
-results above. Its eight layout pieces passed sign-off with the earlier port budgets,
-and all but `kfs_dedisp_curve` and `kfs_dedisp_walk_frame` also with the
-ones that compose, and its pieces with
-`kfs_filterbank` pass their netlist test at 13. Its run control has a unit
-test of its own, `dedisp_run_unit`, for the run ends that the top level
-cannot reach.
+detected and halts the DMA, except for the one case listed below. Of the
+later work, the transient search is built, and its open points are listed
+below. Release 1.0 is the tree at commit 6fdab27, without the transient
+search.
 
 ## Known issues
 
@@ -317,12 +306,12 @@ cannot reach.
   below the mean ratio. Every channel of an 8-spectrum run would need about
   10 dB more, two more bits of FFT data and one or two more twiddle bits,
   and the wider delay lines do not fit the 44 Mbit limit.
-- CI measures the targets only at reduced size (`full_rate` on the RTL at
-  2^10, and the model checks of `model_unit`). The 2^17 figures come from
-  `make targets`, which takes about an hour and runs outside CI.
+- CI measures the stated targets at reduced size only (see the row on
+  targets in CI), and `make targets` has not run on the RTL of this tree.
 - No netlist of `kfs_top` exists, so no netlist test covers the whole block
   at once, and the netlist tests are zero-delay. The FFT pieces ran in two
-  builds, each with the other half of the FFT as RTL.
+  builds, each with the other half of the FFT as RTL. The routed `kfs_ctrl`
+  netlist of this tree was not tested.
 - Record atomicity, the slot rule and the outstanding-write tracking are
   proved unbounded, for each ring alone and for both rings together on
   `kfs_dma`, in runs with at most seven records per ring and seven bursts
@@ -336,25 +325,21 @@ cannot reach.
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
   Interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
-- The transient search: `make targets` ran on the RTL with the walk frame's
-  local reset release, before three later changes to the search (the
-  walk frame's one-hot lane select, which keeps its function, and the two
-  run-end fixes of the Design review note, which touch only refused runs and a
-  run end in the verdict cycle). Synthesis, timing, layout and the netlist
-  test ran after them. The check of paths between units was not repeated
-  after them: `syn/timing_links.py --bound` cannot follow the loops between
-  units when other units enter as bounds, and only `kfs_dedisp` was timed
-  again. Its overlay request output went from 268.3 to 244.2 ps of slack, so
-  the worst link margin (263.6 ps on that request) would fall by about 24 ps
-  if nothing else moved. The netlist test of the search runs at 13, not at
-  the sizes of its layout pieces, and its build leaves out the checkers of
-  the search and the filterbank. The routed `kfs_ctrl` netlist of this tree
-  was not tested. `kfs_dedisp_boxcar` and `kfs_dedisp_curve` have 633 and
-  616 lines that are neither blank nor comment, a little over the guide of
-  about 600 for a submodule.
-- `dedisp_run_unit` passes with the refusal's value-store fix undone on a
-  copy, a fault that only a bench that was not kept reached (Transient
-  search note, Tests, and the Design review note).
+- The transient search: `syn/timing_links.py --bound` cannot follow the
+  loops between units when other units enter as bounds. In the last timing
+  run of `kfs_dedisp` its overlay request output went from 268.3 to 244.2 ps
+  of slack, so the worst link margin (263.6 ps, on that request) would fall
+  by about 24 ps if nothing else moved. The netlist test of the search runs
+  at 13, not at the sizes of its layout pieces, and its build leaves out the
+  checkers of the search and the filterbank. `kfs_dedisp_boxcar` and
+  `kfs_dedisp_curve` have 633 and 616 lines that are neither blank nor
+  comment, a little over the guide of about 600 for a submodule.
+- No test in the tree reaches the fault that the refusal's value-store fix
+  mends (Design review note, Run end in the RTL), a refused run whose verdict
+  falls on the last beat of a value-store word and which writes that word in
+  the next cycle. `a_no_request_unsearched` asserts against it in every run,
+  but no case puts a word's last beat in the verdict cycle, and
+  `dedisp_run_unit` passes with the fix undone on a copy.
 - The mutant table has 48 rows. Its first draw gave 18 of 30 rows in control
   logic, rows may not leave the table, so six data rows were drawn to bring
   it to half. The search's 12 rows were drawn on its new lines only, in
