@@ -1052,4 +1052,9 @@ PPS phase jump against a locked checker    the checker stays locked, flags one m
 W1C against an event on the same bit       event wins, the bit stays set
 STATS_CLEAR against an event               counter restarts at that cycle's increment
 Base or size write with the ring enabled   refused with PSLVERR
+Base or size write with the ring           accepted; held records finish at the old base and
+disabled and records still held            size, and the new values act from the next ring start
+                                           (Output DMA note, Ring start)
+PPS_TOLERANCE lowered so that reference    the window ends in cycle a+2, where a locked checker
+plus P+T lies before cycle a+2             decides the edge missing (see Checker)
 =========================================  =========================================================
