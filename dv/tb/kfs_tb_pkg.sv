@@ -1564,6 +1564,7 @@ package kfs_tb_pkg;
   localparam logic [15:0] ADDRESS_CONTROL = 16'h0008;
   localparam logic [15:0] ADDRESS_STATUS = 16'h000C;
   localparam logic [15:0] ADDRESS_CONFIG_COUNT = 16'h0018;
+  localparam logic [15:0] ADDRESS_PPS_PERIOD = 16'h0500;
   localparam int unsigned STATUS_COMMIT_PENDING = 5;
   localparam int unsigned STATUS_COMMIT_TAKEN = 7;
 
@@ -1761,10 +1762,11 @@ package kfs_tb_pkg;
       pps_2 = 1'b0;
     endfunction
 
-    // Events of cycle now from the PPS pin, one call per cycle
-    function logic [2:0] pps_events(longint now, logic pin);
+    // Events of cycle now from the PPS pin, one call per cycle. An edge in the
+    // access cycle of a PPS_PERIOD write is ignored, as if the pin had not risen.
+    function logic [2:0] pps_events(longint now, logic pin, bit period_write);
       logic [2:0] events = '0;  // missing, doubled, accepted
-      bit rising = pps_1 === 1'b1 && pps_2 !== 1'b1;
+      bit rising = pps_1 === 1'b1 && pps_2 !== 1'b1 && !period_write;
       pps_2 = pps_1;
       pps_1 = pin;
       if (now == tolerance_due) begin
@@ -1982,7 +1984,9 @@ package kfs_tb_pkg;
     function void step(longint now, kfs_irq_inputs_t in);
       logic [IRQ_BITS-1:0] events = '0;
       logic [2:0] pps;
-      pps = pps_events(now, in.pps);
+      bit period_write;
+      period_write = in.access && in.write && !in.error && in.address == ADDRESS_PPS_PERIOD;
+      pps = pps_events(now, in.pps, period_write);
       ring_requests(now, in);
       for (int r = 0; r < RINGS; r++) events[IRQ_RING0+r] = in.ring_irq[r] === 1'b1;
       events[IRQ_COMMIT_DONE] = commit_done(now, in);

@@ -20,7 +20,9 @@ class PpsChecker:
         self.period_at = [(0, 0)]
         self.resets = [(cycle, cycle + length + RESET_RELEASE) for cycle, length in resets]
 
-        events = [(pin + 1, 2, 'edge', None) for pin in pins]
+        # an edge in the access cycle of a period write is ignored
+        period_accesses = {access for access, kind, _ in settings if kind == 'period'}
+        events = [(pin + 1, 2, 'edge', None) for pin in pins if pin + 1 not in period_accesses]
         # a period write acts from the cycle after its access, a tolerance write
         # from the cycle after that
         events += [(access + (2 if kind == 'tolerance' else 1), 1, kind, value)

@@ -501,6 +501,27 @@ def pps_missing_and_doubled():
     check([e for e, _ in base.accepted] == [2101, 3101, 6101, 7101, 8101],
           'unlock on a period write %s' % base.accepted)
 
+    # an edge in the access cycle of a period write is ignored, good or doubled,
+    # and one in the next cycle is the new reference
+    steady = list(range(100, 9000, period))
+    settings = [(5, 'period', period), (5, 'tolerance', 2)]
+    base = pps.PpsChecker(steady, settings + [(4101, 'period', period)], [], 9000)
+    check([e for e, _ in base.accepted] == [2101, 3101, 7101, 8101],
+          'good edge in the access cycle %s' % base.accepted)
+    check(base.count_at(4101) == 2 and base.locked_at(4101) and not base.locked_at(4102),
+          'count and lock around the access cycle')
+    base = pps.PpsChecker(sorted(steady + [4600]), settings + [(4601, 'period', period)], [],
+                          9000)
+    check(not base.doubled and [e for e, _ in base.accepted] == [2101, 3101, 4101, 7101, 8101],
+          'doubled edge in the access cycle %s %s' % (base.doubled, base.accepted))
+    base = pps.PpsChecker(steady, settings + [(4100, 'period', period)], [], 9000)
+    check([e for e, _ in base.accepted] == [2101, 3101, 6101, 7101, 8101],
+          'edge in the cycle after the access %s' % base.accepted)
+    # a missing edge decided in the access cycle still counts
+    gap = [pin for pin in steady if pin != 4100]
+    base = pps.PpsChecker(gap, settings + [(4103, 'period', period)], [], 9000)
+    check(base.missing == [4103], 'missing decision in the access cycle %s' % base.missing)
+
 
 @test
 def pps_lowered_tolerance():

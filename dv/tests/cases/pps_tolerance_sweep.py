@@ -37,17 +37,30 @@ def window(reference, before, after, acts, edge):
 
 def sweeps():
     """(label, old T, new T, where the write is placed, edge or None), each
-    placed from the reference of its second."""
+    placed from the reference of its second. In every row the verdict or its
+    cycle depends on the cycle from which the write acts."""
     out = []
-    for before, after, name in ((HIGH, LOW, 'lowered'), (LOW, HIGH, 'raised')):
-        # no edge, the write around the old and the new window end
-        out.append(('%s, old end' % name, before, after, PERIOD + before, None))
-        out.append(('%s, new end' % name, before, after, PERIOD + after, None))
-        # an edge at P-T and P+T of either tolerance, and one cycle outside the
-        # narrower window, the write placed from the edge
-        for edge in (PERIOD - HIGH, PERIOD - LOW - 1, PERIOD - LOW, PERIOD + LOW,
-                     PERIOD + LOW + 1, PERIOD + HIGH):
-            out.append(('%s, edge at %+d' % (name, edge - PERIOD), before, after, edge, edge))
+    # no edge, the write around the old and the new window end, and an edge
+    # outside the new window and inside the old one, the write placed from the edge
+    out.append(('lowered, old end', HIGH, LOW, PERIOD + HIGH, None))
+    out.append(('lowered, new end', HIGH, LOW, PERIOD + LOW, None))
+    for edge in (PERIOD - HIGH, PERIOD - LOW - 1, PERIOD + LOW + 1, PERIOD + HIGH):
+        out.append(('lowered, edge at %+d' % (edge - PERIOD), HIGH, LOW, edge, edge))
+
+    # A raise acts on the window end only before the old end, so the rows with
+    # an edge at the new P+T and one cycle past it have the write there.
+    out.append(('raised, old end', LOW, HIGH, PERIOD + LOW, None))
+    for edge in (PERIOD - HIGH, PERIOD - LOW - 1, PERIOD + LOW + 1):
+        out.append(('raised, edge at %+d' % (edge - PERIOD), LOW, HIGH, edge, edge))
+    for edge in (PERIOD + HIGH, PERIOD + HIGH + 1):
+        out.append(('raised, edge at %+d, write at old end' % (edge - PERIOD), LOW, HIGH,
+                    PERIOD + LOW, edge))
+
+    # edges at P-T and P+T of the narrower window, with T moved by one cycle
+    for before, after, name in ((LOW, LOW - 1, 'lowered'), (LOW - 1, LOW, 'raised')):
+        for edge in (PERIOD - LOW, PERIOD + LOW):
+            out.append(('%s by one, edge at %+d' % (name, edge - PERIOD), before, after, edge,
+                        edge))
     return out
 
 
@@ -77,7 +90,9 @@ def scenario(p):
     # One offset per second. The old tolerance is written back in the middle of
     # each second, far from any window, and IRQ_STATUS is read and cleared
     # there and between two decisions of one second, so the pin times the first
-    # decision after every clear.
+    # decision after every clear. An edge accepted before the expected one gets
+    # a clear before the earlier window end too, where a checker that took the
+    # write in another cycle would find the edge doubled and decide it missing.
     missing, doubled = [], []
     writes = []
     table = []
@@ -96,9 +111,13 @@ def scenario(p):
             writes.append((access, after))
             if edge is not None:
                 pins.append(edge)
-            events, reference = window(reference, before, after, access + 2, edge)
-            if len(events) == 2 and events[1][1] - events[0][1] > 40:
-                middle = (events[0][1] + events[1][1]) // 2
+            earlier = reference
+            events, reference = window(earlier, before, after, access + 2, edge)
+            decisions = [cycle for _, cycle in events]
+            if decisions == [edge] and edge < earlier + PERIOD:
+                decisions.append(earlier + PERIOD + min(before, after))
+            if len(decisions) == 2 and decisions[1] - decisions[0] > 40:
+                middle = (decisions[0] + decisions[1]) // 2
                 assert abs(middle - access) > 8
                 p.read(middle, 'IRQ_STATUS')
                 p.write(middle, 'IRQ_STATUS', 0x70)
@@ -113,7 +132,7 @@ def scenario(p):
                     accepted.append(cycle)
                     count += 1
                     times.append((cycle, count, cycle))
-            table.append('%-24s write %+d: access %d, %s' % (
+            table.append('%-36s write %+d: access %d, %s' % (
                 label, offset, access, ', '.join('%s %d' % event for event in events)))
             last = max([cycle for _, cycle in events] + [access + 2])
             assert last + 8 < reference + STATUS_READ

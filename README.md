@@ -179,7 +179,7 @@ dedispersed series.
 | Transient search, SRAM added | the total at or below 44,000,000 bits with the new arrays in the report | delay curve 65,536 bits (8 fakeram7_256x32) and candidate queue 8,192 bits (2 fakeregfile_64x64), total in the SRAM row | `make synth` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Top-level runs, the 106 scenarios of the suite (91 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 107 of 107 | `make coverage` |
+| Top-level runs, the 107 scenarios of the suite (92 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 107 of 107 on the suite without `pps_period_edge`, which was added after that run and passes on its own | `make coverage` |
 | Unit tests and the model's own tests, the other 20 entries of `dv/tests/suite.txt`, the constraint check `link_hold` among them | all pass | 20 of 20, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, 65,600 time samples, commits in the walking phase, walks at their deadline) | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
 | Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 98.2% branches, cover points all hit but `filterbank_record_aborted` (Known issues), the run ends that only `dedisp_run_unit` reaches counted from its own cover module, 29 points excluded by 20 rules, each with its reason | `make coverage` |
@@ -293,9 +293,6 @@ search.
   `syn/timing_links.py` cannot check their 51 nets to the other units without
   those units' figures in the same run, nor with bounds (see the transient
   search item below).
-- A PPS_PERIOD write with an edge in its access cycle: the Interface note
-  ignores that edge, and the model and the testbench's own PPS checker judge
-  it with the old settings. No case puts an edge there.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
