@@ -941,7 +941,7 @@ Cover points of the top-level cases:
 * a curve read during a walk and a curve write refused while running,
 * a run end during a walk (S = 3, see Tests).
 
-Cover points reached only in ``dedisp_run`` (see Tests) are named in its own
+Cover points reached only in ``dedisp_run_unit`` (see Tests) are named in its own
 cover module, ``tb_dedisp_run_cover``, and ``make coverage`` counts them with
 the others:
 
@@ -1030,37 +1030,37 @@ of Admission put the verdict by E_r + 416 and the word A writes by E_r + 352
 at LOG2_POINTS 12, and by E_r + 544 and E_r + 640 at 13, all before
 E_r + N/8, the earliest run end. A read in flight at a run end depends on the
 design's timing, and the chain never breaks a frame. These cases are left to
-``dedisp_run``.
+``dedisp_run_unit``.
 
 The unit tests have testbenches of their own, and a RAM model behind the
 overlay port withholds up to 2 grants in every 32 cycles at random, as the
 filterbank may.
 
-=================  ==========================================================================
-Test               What it checks
-=================  ==========================================================================
-``dedisp_walk``    bins after each time sample against a brute force, increasing and
-                   decreasing curves, ring wraps, coalesced words, skipped adds, m_d > 0 and
-                   the smallest rings at W of 3 or less
-``dedisp_boxcar``  the boxcar and the selection at W = 8 with the largest D that fits at the
-                   test size: running sums, zero history before t_0, the read of
-                   t - 2^(W-1) after the opening write, scores, the warm-up edge and ties
-``dedisp_queue``   pop and push in one cycle with the queue full and empty, reads of an empty
-                   queue, drops, pops on consecutive APB accesses, reset with entries
-``dedisp_run``     ``kfs_dedisp`` whole with its checker, the value beats and marks driven
-                   directly: a broken frame and a reset at every cycle from E_r + 1 to past
-                   the word A writes, for an admitted run and for each refusal, and at every
-                   cycle of a walk, run ends at the first cycle with a port read in flight
-                   (commits at a frame boundary, broken frames, resets), a broken frame in
-                   the last spectrum of a record after its first beats, old value beats
-                   after a restart mark (V = 16, and V = 8 with the old ``record_start``),
-                   commits in the walking phase, a close mark in E with the step-4 push
-                   in E + 1 and the push in E + 2,
-                   a run of 65,600 time samples, and walks that end 40 cycles before their
-                   deadline and in its last cycle
-=================  ==========================================================================
+======================  ==========================================================================
+Test                    What it checks
+======================  ==========================================================================
+``dedisp_walk_unit``    bins after each time sample against a brute force, increasing and
+                        decreasing curves, ring wraps, coalesced words, skipped adds, m_d > 0 and
+                        the smallest rings at W of 3 or less
+``dedisp_boxcar_unit``  the boxcar and the selection at W = 8 with the largest D that fits at the
+                        test size: running sums, zero history before t_0, the read of
+                        t - 2^(W-1) after the opening write, scores, the warm-up edge and ties
+``dedisp_queue_unit``   pop and push in one cycle with the queue full and empty, reads of an empty
+                        queue, drops, pops on consecutive APB accesses, reset with entries
+``dedisp_run_unit``     ``kfs_dedisp`` whole with its checker, the value beats and marks driven
+                        directly: a broken frame and a reset at every cycle from E_r + 1 to past
+                        the word A writes, for an admitted run and for each refusal, and at every
+                        cycle of a walk, run ends at the first cycle with a port read in flight
+                        (commits at a frame boundary, broken frames, resets), a broken frame in
+                        the last spectrum of a record after its first beats, old value beats
+                        after a restart mark (V = 16, and V = 8 with the old ``record_start``),
+                        commits in the walking phase, a close mark in E with the step-4 push
+                        in E + 1 and the push in E + 2,
+                        a run of 65,600 time samples, and walks that end 40 cycles before their
+                        deadline and in its last cycle
+======================  ==========================================================================
 
-``dedisp_run`` runs twelve cases, each a schedule of up to 1,500 runs at
+``dedisp_run_unit`` runs twelve cases, each a schedule of up to 1,500 runs at
 LOG2_POINTS 11 (one at 10 and one at 12). Every kind of run end is also played with a reset
 in its place, and in the first cycle after each reset the testbench writes the
 curve and pops the empty queue. The pushes, the queue entries, drops and
@@ -1075,7 +1075,7 @@ bound. Two cases go beyond the filterbank's 2 grants in 32 cycles. To place a
 walk end, they hold the last trial's state writes with the datapath marked
 busy, and the hold is set from the walk end seen in the walk before.
 
-We checked that ``dedisp_run`` fails on two deliberate test bugs, each
+We checked that ``dedisp_run_unit`` fails on two deliberate test bugs, each
 applied to a copy of the tree and never to the product. In the first, the
 port keeps delivering the reads in flight when a restart mark meets them:
 ``read_in_flight`` fails on ``a_walk_idle_cycles``. In the second, the walk
@@ -1088,9 +1088,11 @@ V = 128, four groups with every delay 0). It fails on that bug with
 ``search_commit`` at the top level fails on it as well, with
 ``a_no_request_before_old_writes_end`` in E + 2.
 
-With the two fixes of the refusal and the verdict (Design review note, the
-last two rows of the transient search) undone on a copy,
-``admission_end`` fails on ``a_verdict_in_run``. With only the refusal's
-value-store fix undone, ``dedisp_run`` passes, and only
-``a_no_request_unsearched`` in a bench that was not kept found the fault.
+With the two fixes of the refusal and the verdict (Design review note, Run
+end in the RTL) undone on a copy, ``admission_end`` fails on
+``a_verdict_in_run``. No test in the tree reaches the fault that the
+refusal's value-store fix mends, a refused run whose verdict falls on the
+last beat of a value-store word. No case puts a word's last beat in the
+verdict cycle, so ``dedisp_run_unit`` passes with that fix alone undone.
+``a_no_request_unsearched`` asserts against the fault in every run.
 

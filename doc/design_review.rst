@@ -589,9 +589,9 @@ The transient search is the first item of the later work. It is one new unit,
 ``kfs_dedisp``, beside the filterbank, and it keeps its buffers in the part of
 the filterbank accumulator that a filterbank of N/32 channels or fewer leaves
 idle. Because it changes the architecture, the plan was reviewed twice. The
-covers below are the cases and assertions planned in the Transient search note
-(Tests and Checker). The unit was not complete when these reviews were
-recorded, so none of its top-level cases had run.
+covers below are cases and assertions of the Transient search note (Tests and
+Checker). The top-level cases among them run in the suite, except
+``search_reference``, which runs in ``make targets``.
 
 Plan of the search
 ~~~~~~~~~~~~~~~~~~
@@ -864,9 +864,9 @@ twice.
 Run end in the RTL
 ~~~~~~~~~~~~~~~~~~
 
-A reading of the search's RTL against the Run end and Admission sections of
-the Transient search note, cycle by cycle, with a bench of ``kfs_dedisp`` that
-drove the marks directly, found two faults. Both are fixed in the RTL.
+A cycle-by-cycle reading of the search's RTL against the Run end and
+Admission sections of the Transient search note found two faults. Both are
+fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -884,10 +884,11 @@ drove the marks directly, found two faults. Both are fixed in the RTL.
        verdict (21 of 48 such runs).
      - serious
      - The refusal stops value-store writes in its own cycle.
-     - ``a_no_request_unsearched`` (no request in a run with the search off,
-       check 1 failed, or after a refusal) in every run. No case of the
-       suite puts a word's last beat in the verdict cycle, so only the bench
-       above met it (Transient search note, Tests).
+     - None in the tree. ``a_no_request_unsearched`` (no request in a run
+       with the search off, check 1 failed, or after a refusal) asserts
+       against it in every run, but no case puts a word's last beat in the
+       verdict cycle, and ``dedisp_run_unit`` passes with the fix undone
+       (Transient search note, Tests).
    * - A run_end mark in the cycle of the admission's verdict pulse. The
        curve's verdict output stayed high in that cycle, against the rule
        that no verdict comes in a run_end mark's cycle. Status and events

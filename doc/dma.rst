@@ -84,13 +84,12 @@ reset head is 0 and both rings are inactive.
 The DMA keeps its own copy of ``base`` and ``size``, which every burst
 address, wrap and free-space sum uses. In every cycle in which the ring is
 inactive and holds no record, the copy takes the values on ``ring[r]`` and
-holds them from the next cycle, so it never changes under an admitted record.
-A base or size write with access cycle a reaches the copy of a ring that
-holds no record in cycle a+2.
-Records held when base or size are written are finished and published at the
-old base and size, and the new values act from the next ring start, also when
-``enable`` is set again before the held records are gone. Until that start
-head keeps its old offset, which may lie beyond a new, smaller size.
+holds them from the next cycle. A base or size write with access cycle a
+reaches the copy of a ring that holds no record in cycle a+2. Records held
+when base or size are written are finished and published at the old base and
+size, and the new values act from the next ring start, also when ``enable``
+is set again before the held records are gone. Until that start head keeps
+its old offset, which may lie beyond a new, smaller size.
 
 Admission
 ---------

@@ -96,19 +96,37 @@ dedisp ``queue_cover``    smtbmc      reachability            72 cycles   38 s  
 
 ``formal/run.sh`` starts the seven jobs together, each with its own 60-minute
 limit, and sby runs at most two processes of one job at a time (``sby -j 2``,
-``FORMAL_JOBS``), so the whole run uses at most fourteen. The times in the table
-for ``dma``, ``record`` and ``reach`` come from an earlier run of ``make ci``,
-in which those jobs and ``ctrl`` ran one after another and took 40 minutes 46
-seconds, before the DMA harnesses let the host move a disabled ring. The ``pair`` and ``table`` times come from runs of those
-jobs alone, given in their sections, and the ``dedisp`` times and those of
-the two curve tasks from the runs under Transient search harnesses. Each is the elapsed time sby reports
-for the task, so it includes building the model and waiting for a slot. The
-``reach`` tasks take the longest, because the search unrolls the whole
-one-ring model 37 times, so they are a job of their own.
+``FORMAL_JOBS``), so the whole run uses at most fourteen. Inside that, sby
+stops a task of ``ctrl`` or ``dedisp`` after 30 minutes and one of ``table``
+after 10. A task that reaches a limit fails. The limits are set for a loaded
+machine, where the ``ctrl`` proof has needed more than 10 minutes and
+``pair reach1`` about 44 minutes.
 
-We ran the jobs one after another once more with ``nice -n 10`` on the
-development machine, while layout runs kept its load average at 13 to 17 on
-eight cores, so these times are longer than CI will see.
+The Result column is that of the last run of ``.ci/run``, on a clean clone
+of this tree beside the suite, the mutants and one layout run, in which every
+task passed. Its longest tasks were ``pair reach1`` (2,630 s), ``pair
+reach0`` (2,570 s) and ``pair words1`` (2,005 s), so the table's times do
+not hold on a loaded machine.
+
+The Time column is the elapsed time sby reports for the task, so it
+includes building the model and waiting for a slot. The times of ``dma``,
+``record``, ``reach`` and ``pair`` were measured before the DMA harnesses let
+the host move a disabled ring. Those of ``dma``, ``record`` and ``reach``
+come from a run of ``make ci`` in which those jobs and ``ctrl`` ran one
+after another (40 minutes 46 seconds), and those of ``pair`` and ``table``
+from runs of those jobs alone, given in their sections. The ``ctrl`` times
+come from a run of that job alone with ``sby -j 1`` beside layout runs, so
+the cover task includes the wait for the proof, which needs about 160 s of
+solver time. The ``dedisp`` times and those of the two curve tasks come from
+the runs under Transient search harnesses. The ``reach`` tasks take the
+longest, because the search unrolls the whole one-ring model 37 times, so
+they are a job of their own.
+
+The four jobs ``ctrl``, ``dma``, ``reach`` and ``record``, run one after
+another with ``nice -n 10`` while layout runs kept the load average at 13 to
+17 on eight cores, took 42 minutes 22 seconds and 47 minutes of CPU time, so
+a job keeps little more than one core busy on average. Side by side they
+need at most about 6 GB.
 
 ======  ===========  ===================================================
 Job     Wall time    Peak memory
@@ -119,29 +137,6 @@ dma     10 min 37 s  1.4 GB in the Yosys step of ``system``, 0.2 GB per
 reach   18 min 44 s  1.9 GB per task
 record  8 min 59 s   0.3 GB per task
 ======  ===========  ===================================================
-
-With the START_LOADING properties the ``ctrl`` proof needs about 160 s of
-solver time. The ``ctrl`` times in the table come from a run of that job
-alone with ``sby -j 1``, beside layout runs, so the cover task includes the
-wait for the proof. In a CI run beside a
-layout run in detailed routing and the coverage suite, with free memory under
-2 GB, it did not finish within the job's own sby limit of 10 minutes, so that
-limit is now 30 minutes. A task that reaches it still fails.
-
-The run took 42 minutes 22 seconds and 47 minutes of CPU time, so a job
-keeps little more than one core busy on average. Side by side, the four jobs
-need at most about 6 GB, and the run ends with ``reach1``, one solver
-process for 18 to 19 minutes on that machine. In a rehearsal of the CI run
-beside layout runs, with the four jobs, the coverage suite and other builds
-together, ``reach1`` did not finish within the earlier 30-minute limit, so the
-limit is now 60 minutes. A task that reaches it still fails. Every other
-task of that rehearsal passed. The ``reach`` job run again on its own with
-the new limit, still beside layout runs, passed both tasks, ``reach0`` in
-22 minutes 8 seconds and ``reach1`` in 30 minutes 22 seconds (1.9 GB).
-In the last run of ``.ci/run``, on a clean clone of this tree beside the
-suite, the mutants and one layout run, every task passed. The longest were
-``pair reach1`` (2,630 s), ``pair reach0`` (2,570 s) and ``pair words1``
-(2,005 s), so the table's times do not hold on a loaded machine.
 
 Each property is also a concurrent assertion in ``rtl/ctrl/kfs_ctrl_checker.sv``
 (the twins), which the control unit testbench binds and runs with
@@ -655,12 +650,8 @@ The times in the jobs table for the ``pair`` job come from one run of the
 job alone with ``nice -n 10 sby -f -j 2`` beside layout runs, at a load
 average of about 10. Each is the sum of the task's own yosys and solver
 processes, without the wait for a slot, and the whole job took 18 minutes
-17 seconds. It is one more job for ``formal/run.sh`` and adds two
-solver processes to the run at ``FORMAL_JOBS`` 2. In a copy of the tree
-holding only this job, ``formal/run.sh`` passed all nine tasks in 17
-minutes 18 seconds. After the harness changes for this job we ran the
-``slot0``, ``slot1`` and ``system`` tasks and the ``record`` and ``reach``
-jobs again, and every task passed.
+17 seconds. The job adds two solver processes to the run at
+``FORMAL_JOBS`` 2.
 
 Bounded check
 ~~~~~~~~~~~~~
@@ -684,21 +675,18 @@ We keep the task for that and for the head and AW rules above, which the
 Findings
 ~~~~~~~~
 
-An induction on the whole DMA for the slot rule, not closed, showed that a
-publication could take an aborted slot. Aborted slots leave the slot table one
-per cycle, and only in cycles without a publication. An aborted record with no
-bursts (refused on its first beat, for example for a full FIFO or a missing
-header slot) adds no response, so two such records between two published
-records, and responses that return back to back, left an aborted slot at the
-publish pointer when the next record's last response arrived. Head then moved
-to the aborted record's end, which can lie before or after the published
-record's end, and every later record of the ring published one record late. A
-directed simulation (one record of 144 bytes, two one-beat records refused on
-their first beat, another record of 144 bytes, responses held and then
-returned back to back) ended with head at 304 instead of 288. A publication
-now takes the first issued slot that is not aborted, and the same simulation
-ends at 288. The ``burstless_abort`` case of the DMA unit test repeats the
-pattern with random records, and fails on the old RTL.
+An induction on the whole DMA for the slot rule, not closed, found a fault
+of the RTL, which the slot rule mends. Aborted slots leave the slot table
+one per cycle, and only in cycles without a publication. An aborted record with no bursts (refused on its first
+beat, for example for a full FIFO or a missing header slot) adds no response,
+so two such records between two published records, with responses that
+return back to back, leave an aborted slot at the publish pointer when the
+next record's last response arrives. A publication that took the slot at the
+pointer would move head to the aborted record's end, and every later record
+of the ring would be published one record late. A publication therefore
+takes the first issued slot that is not aborted. The ``burstless_abort`` case
+of the DMA unit test plays the pattern with random records and fails on a
+ring that takes the slot at the pointer.
 
 The slot proof found no further fault in the RTL. Its counterexamples to
 induction were states that no run reaches, and each gave one of the
@@ -716,14 +704,11 @@ bursts of three beats, the ``words0`` induction failed, as it must, and a
 copy of the ring that starts the header one word late fails
 ``a_burst_position`` in the ``random`` unit test (seed 1).
 
-Adding the twins showed a fault of the checker. It took the answered tag off
-its response queue in one block and read the queue in another, and because
-a queue changes at once, the written-word twin saw the next tag whenever the
-simulator ran the blocks in the other order. The four top-level cases we
-ran with the first twins (``axi_error``, ``ring_full``, ``stray_response``
-and ``outstanding_limit``) failed ``a_publish_written`` while the DMA was
-right, and ``axi_error`` passed on the same RTL with the old checker. The queue is now kept
-in one block, which reads it before taking the tag off.
+The checker keeps its response queue in one block, which reads the queue
+before taking the answered tag off. A queue changes at once, so with the two
+in different blocks the written-word twin would see the next tag whenever
+the simulator ran the blocks in the other order, and ``a_publish_written``
+would fail while the DMA is right.
 
 The slot table reads itself through the publish offset, which the SMT
 memory model takes for a combinational loop, so the slot tasks map memories
@@ -770,13 +755,14 @@ Limits
 * The watched-word rule of the ``system`` task also asks that the word was
   written after it was last published. In the record tasks this follows
   from the chain. Head moves only over the words of the record it publishes,
-  and the held records, at most 91 words, never reach round the ring of 256
-  words to the words of a record that waits, so those words are not
+  and the held records, at most 91 words, never reach round a ring of 256
+  words or more to the words of a record that waits, so those words are not
   published between its admission and its own publication. In the
   ``system`` task the rule is checked only within 28 cycles of reset, where
   no record is published, and its twin checks it in simulation.
-* The proofs run at 4 KB rings and records of at most 208 bytes. Longer
-  records change only the burst former's counts, which the unit tests cover.
+* The proofs run at rings of 4 KB and 8 KB and records of at most 208 bytes.
+  Longer records change only the burst former's counts, which the unit tests
+  cover.
 * A reset of the whole DMA in mid-traffic is free in the ``write`` task only.
   The ``system``, slot, record and ``pair`` tasks start from reset once,
   and their induction starts from any state that meets the invariants.

@@ -773,9 +773,8 @@ P+T, with the T of that cycle. When a lowered T puts reference plus P+T
 before cycle a+2, the window therefore ends in cycle a+2. A locked checker
 decides the edge missing in that cycle, and an edge in that cycle is doubled,
 because it comes before P-T of the moved reference. T does not enter the
-flywheel. A missing edge moves the reference by exactly P whenever it is
-decided, so a write near the decision moves neither the reference nor the time
-base.
+flywheel, so the reference and the time base after a missing edge do not
+depend on the cycle in which it is decided.
 
 Time base
 ~~~~~~~~~

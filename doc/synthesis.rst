@@ -188,61 +188,11 @@ cross-check disagrees or the total is over the limit.
 Results
 -------
 
-The figures below were printed by ``syn/report.py`` at the end of one
-``make synth`` run of every unit, one unit at a time
-(``KFS_SYNTH_JOBS=1``), which took 84 minutes and exited zero, with its
-largest process at 3.3 GB. ``kfs_fft`` and ``kfs_separate`` were then
-synthesized again (``syn/run_synth.sh kfs_fft kfs_separate``), because the
-busy outputs that cover a frame held inside them were added after the first
-run, and ``syn/report.py`` printed the table below from both runs.
-``kfs_integrator`` was synthesized again after its lost-record mark was added
-(``syn/run_synth.sh kfs_integrator``), and its row is the one that
-``syn/report.py`` printed from that run, with the totals summed again. Its
-cells went from 55,026 to 54,968 and its cell area from 8,353.2 to
-8,339.2 µm², which is within the spread from run to run noted below. Its bits
-and macros did not change.
-
-``kfs_filterbank`` and ``kfs_dedisp`` were synthesized after the transient
-search was added, one at a time (``KFS_SYNTH_JOBS=1 syn/run_synth.sh
-kfs_filterbank``, 148 seconds, with its largest process at 0.7 GB). The value
-tap and the overlay port took the filterbank from 67,564 to 67,994 cells and
-from 9,235.6 to 9,279.8 µm², and its bits and macros did not change.
-``kfs_dedisp`` and ``kfs_ctrl`` were synthesized again on the RTL of this tree
-(``syn/run_synth.sh kfs_dedisp kfs_ctrl``, two at a time), after the walk was
-cut into its frame and lanes, the run control became ``kfs_dedisp_run`` and
-control gained the search registers, the candidate queue reads and
-``kfs_ctrl_pps``. That run shared the machine with a CI run and two layout
-runs, so its wall times (1,270 and 251 seconds) are longer than alone. The
-search unit went from 120,142 cells and 16,379.9 µm² before the cuts to
-127,640 cells and 17,147.6 µm², most of it in the walk, whose lanes are now
-mapped as modules of their own (60,725 cells before, 68,055 after). Control
-went from 14,357 cells and 1,895.0 µm² before the search to 15,983 and
-2,109.0 µm². The totals are the sums of the rows. ``kfs_separate`` was
-synthesized once more after it was cut into the submodules of its layout
-pieces (``syn/run_synth.sh kfs_separate``, 50 seconds). Its cells went from
-41,938 to 40,797 and its cell area from 5,989.9 to 6,015.1 µm², with the same
-bits and macros. The RTL of the other units did not change, apart from the
-search fields of the shared configuration type, which they do not read.
-
-``kfs_dedisp`` was synthesized once more after the walk frame took a local
-reset release and a one-hot lane select and the run control and curve took
-their fixes of the run end (``KFS_SYNTH_JOBS=1 syn/run_synth.sh kfs_dedisp``,
-355 seconds, largest process 0.7 GB). The synthesis and unit timing scripts
-now pass ``rtl/common/kfs_rst_sync.sv`` with the other common files, because
-the walk frame instantiates it. The unit went from 127,640 cells and
-17,147.6 µm² to 122,343 cells and 16,792.4 µm², with the same bits and
-macros, and its row and the totals below are from this run.
-``kfs_filterbank`` was synthesized again on this tree as well (205 seconds,
-0.7 GB) and gave its row again.
-
-``kfs_ctrl`` and ``kfs_dma`` were synthesized again, one at a time, after the
-repairs of the PPS checker (``kfs_ctrl_pps``) and of the ring geometry copy
-(``kfs_dma_ring``), with ``KFS_SYNTH_JOBS=1 syn/run_synth.sh kfs_ctrl`` and
-then the same for ``kfs_dma`` (82 and 215 seconds, largest process 0.4 and
-0.6 GB, beside layout runs). Control went from 15,983 cells and 2,109.0 µm²
-to 16,251 cells and 2,145.5 µm², and the DMA from 88,602 cells and
-12,945.9 µm² to 92,178 cells and 13,252.6 µm², with the same bits and macros.
-Both rows are those that ``syn/report.py`` printed from these runs.
+The units were synthesized one or two at a time, on different commits. Each
+row below is the one that ``syn/report.py`` printed from the run of
+``syn/run_synth.sh`` for that unit, on the RTL of the commit in the RTL
+column, and the totals are the sums of the rows. The wall times are those of
+these runs, most of them beside layout runs.
 
 Bits are logical bits as the RTL declares them, and macro bits are the
 nominal capacity of the stand-in macros that hold them. Cells are standard
@@ -250,7 +200,7 @@ cells, every instance of a kept module counted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 12 24 10 11 11 8
+   :widths: 14 11 11 22 10 10 10 7 8
 
    * - Unit
      - Logical bits
@@ -260,6 +210,7 @@ cells, every instance of a kept module counted.
      - Cell area (µm²)
      - Macro area (µm²)
      - Wall time (s)
+     - RTL
    * - ``kfs_ingress``
      - 16,384
      - 16,384
@@ -268,6 +219,7 @@ cells, every instance of a kept module counted.
      - 4,586.2
      - 688.0
      - 111
+     - 1ea3110
    * - ``kfs_pfb``
      - 11,010,048
      - 11,010,048
@@ -276,6 +228,7 @@ cells, every instance of a kept module counted.
      - 16,480.1
      - 462,316.1
      - 700
+     - 1ea3110
    * - ``kfs_fft``
      - 4,673,664
      - 4,682,496
@@ -284,6 +237,7 @@ cells, every instance of a kept module counted.
      - 121,372.5
      - 196,619.7
      - 864
+     - 3327708
    * - ``kfs_separate``
      - 4,718,592
      - 5,111,808
@@ -292,6 +246,7 @@ cells, every instance of a kept module counted.
      - 6,015.1
      - 214,646.8
      - 50
+     - 6860f54
    * - ``kfs_stokes``
      - 0
      - 0
@@ -300,6 +255,7 @@ cells, every instance of a kept module counted.
      - 10,468.1
      - 0
      - 144
+     - 1ea3110
    * - ``kfs_sk``
      - 10,027,008
      - 10,133,504
@@ -308,6 +264,7 @@ cells, every instance of a kept module counted.
      - 22,080.7
      - 425,509.4
      - 305
+     - 1ea3110
    * - ``kfs_integrator``
      - 9,437,184
      - 9,437,184
@@ -316,6 +273,7 @@ cells, every instance of a kept module counted.
      - 8,339.2
      - 396,270.7
      - 90
+     - 6b530dc
    * - ``kfs_filterbank``
      - 3,145,728
      - 3,186,688
@@ -324,6 +282,7 @@ cells, every instance of a kept module counted.
      - 9,279.8
      - 133,810.6
      - 148
+     - 01536f5
    * - ``kfs_dedisp``
      - 73,728
      - 73,728
@@ -332,6 +291,7 @@ cells, every instance of a kept module counted.
      - 16,792.4
      - 3,210.5
      - 355
+     - 38ccb29
    * - ``kfs_dma``
      - 786,432
      - 786,432
@@ -340,6 +300,7 @@ cells, every instance of a kept module counted.
      - 13,252.6
      - 26,418.0
      - 215
+     - 670768f
    * - ``kfs_ctrl``
      - 0
      - 0
@@ -348,6 +309,7 @@ cells, every instance of a kept module counted.
      - 2,145.5
      - 0
      - 82
+     - 670768f
    * - Total
      - 43,888,768
      - 44,438,272
@@ -356,19 +318,43 @@ cells, every instance of a kept module counted.
      - 230,812.2
      - 1,859,489.8
      - 3,064
+     -
 
-Logical bits come from the elaborated hierarchy of every unit. Beside the
-synthesis of ``kfs_ctrl`` and ``kfs_dma`` we elaborated the other nine
-units on the RTL of this tree (``syn/run_synth.sh --elaborate``, 6 seconds),
-and ``syn/report.py`` then counted all eleven. The total is 43,888,768 bits against the limit of 44,000,000, which
-leaves 111,232 bits. The search adds its delay curve (N/64 x 32, 65,536 bits)
-and its candidate queue (64 x 128, 8,192 bits) to the 43,815,040 bits of the
+The logical bits of every row were counted on the RTL of commit 670768f.
+``syn/report.py`` read them from ``kfs_ctrl`` and ``kfs_dma``, synthesized
+there, and from the other nine units, elaborated by ``syn/run_synth.sh
+--elaborate``. That report exits non-zero, as it must, because nine units are
+marked as elaborated only.
+The total is 43,888,768 bits against the limit of 44,000,000, which leaves
+111,232 bits. The search adds its delay curve (N/64 x 32, 65,536 bits) and
+its candidate queue (64 x 128, 8,192 bits) to the 43,815,040 bits of the
 design without it. Its buffers and per-trial state sit in the filterbank's
-accumulator and add no bits. That report run exits non-zero, as it must,
-because nine units are marked as elaborated only.
+accumulator and add no bits.
+
+Since the commits of the RTL column, the RTL of the units has changed as
+follows (their ``rtl/`` folders and ``rtl/common``). None of these changes
+alters a unit's logic at full size, and no row was measured again after
+them.
+
+- ``kfs_separate``. Its reorder banks choose their macro shape by count
+  (``FEWEST_MACROS`` of ``kfs_ram_sp``, commit bf55df7), for the layout at
+  13. At full size a bank of 2,048 words of 36 bits is one fakeram7_2048x39
+  by either rule, so the bank RAMs are the same.
+- Every unit measured before commit bf55df7 (all but ``kfs_dedisp``,
+  ``kfs_dma`` and ``kfs_ctrl``). ``kfs_ram_sp`` gained that parameter, whose
+  default keeps the shape of least capacity.
+- ``kfs_ingress``, ``kfs_pfb``, ``kfs_fft``, ``kfs_separate``,
+  ``kfs_stokes``, ``kfs_sk`` and ``kfs_integrator``, all measured before
+  commit 095bc74. ``kfs_pkg`` gained the search fields of ``kfs_cfg_t``, which
+  they do not read, a fourth table identifier and the search types.
+- ``kfs_ingress``, ``kfs_pfb``, ``kfs_sk`` and ``kfs_integrator``. Their
+  checker modules changed, which synthesis does not read, and ``kfs_sk_channel``
+  renamed a local parameter (commit 56616c1).
+- ``kfs_fft``, ``kfs_stokes``, ``kfs_filterbank``, ``kfs_dedisp``, ``kfs_dma``
+  and ``kfs_ctrl``. No other change.
 
 The largest shared modules of ``kfs_fft`` are listed below, from the module
-list of the same report. Cells and area are for one instance, submodules
+list of the report of its row. Cells and area are for one instance, submodules
 included. The fourteen delay-feedback stages and every RAM wrapper have
 their own modules, because their depths and positions differ. Only the
 rotator after lane stage 7 stays a module of its own. The lane rotator and
@@ -423,10 +409,12 @@ Notes on the figures:
   hold 172,032 bits for 65,536, because no stand-in shape is narrower.
 - ``kfs_dedisp`` holds its delay curve (2,048 words of two 16-bit entries) in
   eight fakeram7_256x32 and its candidate queue (64 entries of 128 bits) in
-  two fakeregfile_64x64, so its macros carry no unused bits. The walk
-  (``kfs_dedisp_walk``, its frame and 16 lanes) takes 68,055 of its 127,640
-  cells and 9,310.0 of its 17,147.6 µm². The boxcar search takes 24,055 cells
-  and the candidate selection 14,531.
+  two fakeregfile_64x64, so its macros carry no unused bits. On the RTL of
+  commit 3d4c947, before the walk frame's local reset release and one-hot
+  lane select and the two fixes of the run end, the walk
+  (``kfs_dedisp_walk``, its frame and 16 lanes) took 68,055 of the unit's
+  127,640 cells and 9,310.0 of its 17,147.6 µm², the boxcar search 24,055
+  cells and the candidate selection 14,531.
 - With the tie-break on tile rows, 128 x 64 and 256 x 32 tilings of equal
   capacity and count go to fakeram7_256x32, with half the rows. The FFT's RAM
   delay lines and the integrator RAM use that shape.
@@ -437,12 +425,11 @@ Notes on the figures:
   36-bit word.
 - Macro area dominates every unit with memory. The fakeram figures are
   stand-ins and say nothing about the density of a real memory compiler.
-- Wall times are for one unit at a time on a shared 8-core machine beside
-  layout runs, a full-size simulation and other jobs, and they vary widely
-  between runs. ``kfs_fft`` alone has taken from 354 to 1,784 seconds. Between the two
-  runs of this table the cells of one butterfly, whose RTL did not change,
-  went from 1,560 to 1,502, so cell counts of the merged hierarchy also move
-  by a few percent from run to run.
+- Wall times vary widely on the shared machine. ``kfs_fft`` alone has taken
+  from 354 to 1,784 seconds.
+- Cell counts of the merged hierarchy move by a few percent between runs on
+  the same RTL. One butterfly module gave 1,560 and 1,502 cells in two runs
+  of ``kfs_fft`` on the same butterfly RTL.
 
 What was not run
 ----------------
@@ -451,10 +438,10 @@ What was not run
   buffered yet. ``make timing`` synthesizes each unit again, builds the fanout
   trees and times it, as the note on timing at 384 MHz describes.
 - The top level is not synthesized as one block, only unit by unit.
-- After the transient search was added, only ``kfs_filterbank``,
-  ``kfs_dedisp``, ``kfs_ctrl`` and ``kfs_dma`` were synthesized. The other
-  seven units were elaborated for the bit count and not synthesized again.
-- Flat synthesis of the units other than ``kfs_fft`` was not repeated on
-  this RTL, so the area that hierarchy costs is not measured.
+- No run synthesized every unit on one commit. The seven units measured
+  before commit 095bc74 were last synthesized before the transient search was
+  added, and on this tree they were only elaborated for the bit count.
+- No unit was synthesized flat by the flow on the RTL of the table, so the
+  area that hierarchy costs is not measured.
 - The SDC is read by OpenROAD when the flow writes ``1_synth.odb``, which
   checks its syntax and port names but not the paths.

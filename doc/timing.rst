@@ -117,6 +117,10 @@ keeps the behaviour and the latency at the unit's ports.
   the accept into the carry chains of the PPS count copy and of the
   statistics counters. The checker asserts that these strobes fall in a
   completing access cycle.
+- ``kfs_dma`` ingest. The words that the open record still expects are kept
+  in a register (``remaining_q``), and the FIFO level is compared against a
+  constant for every beat size, so the close decision in front of the drop
+  counter (``close_drop_count``) holds no wide adder.
 - ``kfs_dedisp_curve``. The curve order ``decreasing`` is a register loaded
   from the curve ends, which are known a few cycles into the admission scan.
   The walk starts only after an admitting verdict, so no user sees the
@@ -129,124 +133,57 @@ Results
 Slack is the worst setup slack with the margin applied, in picoseconds.
 Input and output are the worst slacks of the paths that start at an input or
 end at an output. Cells are counted after mapping, before the fanout trees.
-Every row is one run of ``syn/timing_unit.sh`` as ``make timing`` calls it,
-on the RTL of this tree. The other nine units ran by ``syn/timing_all.sh``
-two at a time (15 minutes, 1.1 GB peak). ``kfs_fft`` and ``kfs_separate`` ran
-again after their busy outputs were added (``syn/timing_all.sh kfs_separate
-kfs_fft``, 97 minutes beside layout runs, 3.0 GB peak), and that run ended
-with the check of paths between units on the figures of all eleven. An
-earlier run of ``kfs_fft`` without the busy output gave 82.9 ps, on a path of
-the same kind, so the FFT's worst slack moves by some tens of picoseconds
-from one synthesis to the next. ``kfs_integrator`` ran again alone after its
-lost-record mark was added (``syn/timing_all.sh kfs_integrator``, 97 seconds,
-0.7 GB peak). Its slack went from 481.3 to 456.1 ps on the same path into
-the header register, and its worst output slack went from 1,061.1 to
-1,083.4 ps (now on ``integrator_busy``). ``kfs_separate`` ran again alone
-after it was cut into submodules for layout (``syn/timing_all.sh
-kfs_separate``). Its slack went from 408.0 to 409.4 ps on the same path,
-now into ``u_frame.last_status_q``, and the check of paths between units was
-not repeated, because the unit's port slacks moved by less than 2 ps.
+The units were timed one or two at a time, on different commits. Each row is
+one run of ``syn/timing_unit.sh`` as ``make timing`` calls it, on the RTL of
+the commit in the RTL column.
 
-After the transient search was added, ``kfs_dedisp``, ``kfs_filterbank``,
-``kfs_ctrl`` and ``kfs_ingress`` ran one at a time by ``syn/timing_unit.sh``,
-the step that ``make timing`` runs per unit (134, 170, 23 and 34 seconds,
-0.8 GB peak). ``kfs_ctrl`` and ``kfs_ingress`` ran for the check of the new
-links, because a path of the search to control crosses them. The ingress row
-came out unchanged. The rows of the other eight units are from before the
-search, and their RTL did not change with it. ``kfs_ctrl`` and ``kfs_dedisp``
-ran again by ``syn/timing_unit.sh`` after the changes described under
-Timing measures in the RTL, and once more, one at a time, after the PPS count
-of ``kfs_ctrl`` went into ``kfs_ctrl_pps`` and the run control of
-``kfs_dedisp`` into ``kfs_dedisp_run`` (19 and 143 seconds, 0.3 and 0.7 GB
-peak, beside layout runs).
+==================  =======  ======  =======  =======  =======  ==================================================================================
+Unit                Cells    Slack   Input    Output   RTL      Worst path
+==================  =======  ======  =======  =======  =======  ==================================================================================
+``kfs_ingress``     26,769   179.5   179.5    179.5    01536f5  commit spectrum input to ``ingress_ctrl_commit_taken``
+``kfs_fft``         631,537  161.4   726.2    1,095.4  8ed317a  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
+``kfs_dma``         77,137   221.0   563.9    937.6    670768f  ring 0 ``publish_ptr_q`` to the drop counter ``close_drop_count``
+``kfs_ctrl``        12,170   193.8   193.8    193.8    670768f  ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
+``kfs_twiddle``     5,732    555.7   839.1    1,194.6  067f04a  inside the coarse-fine product
+``kfs_filterbank``  60,260   2.8     2.8      2.8      01536f5  ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
+``kfs_dedisp``      103,157  174.0   174.0    174.0    38ccb29  ``filterbank_dedisp_value`` through the run end to the overlay request
+``kfs_pfb``         96,282   665.4   859.5    1,104.5  067f04a  coefficient from the memory module to the tap product register ``high_q``
+``kfs_separate``    33,891   409.4   409.4    1,174.3  6860f54  ``fft_separate_frame`` to the held status register
+``kfs_stokes``      67,313   112.8   883.8    1,188.8  067f04a  stage 1 registers to one partial product of stage 2
+``kfs_sk``          127,737  234.4   445.4    1,188.8  067f04a  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
+``kfs_integrator``  45,430   456.1   1,142.3  1,083.4  6b530dc  ``release_data_q`` to the header output
+==================  =======  ======  =======  =======  =======  ==================================================================================
 
-``kfs_dedisp`` ran once more on the RTL of this tree (``syn/timing_unit.sh
-kfs_dedisp``, 850 seconds beside a CI run, 0.7 GB peak), after the walk frame
-took a local reset release and a one-hot lane select and the run control and
-curve took their fixes of the run end. ``syn/timing_unit.sh`` now passes
-``rtl/common/kfs_rst_sync.sv`` with the other common files. The worst path is
-now the one from the value input through the run end to the overlay request,
-with 174.0 ps, and the boxcar running sums no longer set the unit's slack.
-The local reset release leaves the recovery checks of the walk frame
-1,918.2 ps.
+Since the commits of the RTL column, the units' RTL has changed only as the
+Synthesis note lists under Results. The reorder banks of ``kfs_separate``
+choose their macro shape by count, which gives the same macros at full size.
+The other changes are in checkers, a renamed local parameter, a RAM wrapper
+parameter whose default keeps the old shape, and package additions that the
+units do not read. No row was measured again after them, and the rows of
+``kfs_dedisp``, ``kfs_dma`` and ``kfs_ctrl`` are on the RTL of this tree.
+``syn/timing_unit.sh`` now reads ``rtl/common/kfs_rst_sync.sv`` with the
+other common files, because the walk frame of ``kfs_dedisp`` instantiates it.
 
-``kfs_ctrl`` and ``kfs_dma`` ran again, one at a time, by
-``syn/timing_unit.sh`` after the repairs of the PPS checker and of the ring
-geometry copy (58 and 294 seconds, 0.3 and 0.6 GB peak, beside layout runs),
-and their rows are from these runs. The worst path of ``kfs_ctrl`` is the
-same as before and went from 218.3 to 193.8 ps. The worst path of
-``kfs_dma`` still ends in a drop counter (``close_drop_count``), now from the
-publish pointer of ring 0, and went from 118.2 to 221.0 ps.
-
-==================  =======  ======  =======  =======  ==================================================================================
-Unit                Cells    Slack   Input    Output   Worst path
-==================  =======  ======  =======  =======  ==================================================================================
-``kfs_ingress``     26,769   179.5   179.5    179.5    commit spectrum input to ``ingress_ctrl_commit_taken``
-``kfs_fft``         631,537  161.4   726.2    1,095.4  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
-``kfs_dma``         77,137   221.0   563.9    937.6    ring 0 ``publish_ptr_q`` to the drop counter ``close_drop_count``
-``kfs_ctrl``        12,170   193.8   193.8    193.8    ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
-``kfs_twiddle``     5,732    555.7   839.1    1,194.6  inside the coarse-fine product
-``kfs_filterbank``  60,260   2.8     2.8      2.8      ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
-``kfs_dedisp``      103,157  174.0   174.0    174.0    ``filterbank_dedisp_value`` through the run end to the overlay request
-``kfs_pfb``         96,282   665.4   859.5    1,104.5  coefficient from the memory module to the tap product register ``high_q``
-``kfs_separate``    33,891   409.4   409.4    1,174.3  ``fft_separate_frame`` to the held status register
-``kfs_stokes``      67,313   112.8   883.8    1,188.8  stage 1 registers to one partial product of stage 2
-``kfs_sk``          127,737  234.4   445.4    1,188.8  ``s2_shift_s3`` to ``yy_term_s4``, S2 term rounding
-``kfs_integrator``  45,430   456.1   1,142.3  1,083.4  ``release_data_q`` to the header output
-==================  =======  ======  =======  =======  ==================================================================================
-
-Every unit meets the margin. The filterbank's worst path now runs from its
+Every unit meets the margin. The filterbank's worst path runs from its
 frame input to the grant of the overlay port and leaves 2.8 ps. Its worst
-path between registers is still ``r3_ctx`` to ``u_pack.s1_low``, with
-317.8 ps. The next smallest slacks are those of ``kfs_stokes``, in its
-stage 2 partial products, and ``kfs_fft``. The overlay request of
-``kfs_dedisp`` leaves 244.2 ps from a register and 174.0 ps from the value
-input through the run end (268.3 and 169.5 ps before the last changes to the
-search). In ``kfs_ctrl`` the path from the PPS phase (``u_pps.check_phase_q``)
-through the window end compare and the count select leaves 432.9 ps at
-``ctrl_ingress_pps_count`` and 378.7 ps at ``apb_prdata``, and its worst
-path between registers, into ``u_pps.pps_count_next_q``, leaves 319.9 ps.
+path between registers is ``r3_ctx`` to ``u_pack.s1_low``, with 317.8 ps.
+The next smallest slacks are those of ``kfs_stokes``, in its stage 2
+partial products, and ``kfs_fft``. The overlay request of ``kfs_dedisp``
+leaves 244.2 ps from a register and 174.0 ps from the value input through
+the run end, and the recovery checks of its walk frame, whose reset is
+released from local flops, leave 1,918.2 ps. In ``kfs_ctrl`` the path from
+the PPS phase (``u_pps.check_phase_q``) through the window end compare and
+the count select leaves 432.9 ps at ``ctrl_ingress_pps_count`` and 378.7 ps
+at ``apb_prdata``, and its worst path between registers, into
+``u_pps.pps_count_next_q``, leaves 319.9 ps.
 
-``kfs_dma`` missed the margin by up to 162 ps on an earlier form of its
-ingest, on a path from the written-word count (``written_q``) through the
-length check into the upper bits of the drop counter (``close_drop_count``).
-The ingest now keeps the words that the open record still expects in a
-register (``remaining_q``) and compares the FIFO level against a constant
-for every beat size, so the close decision holds no wide adder.
-
-``kfs_ctrl`` decodes the APB address in the setup phase and serves the
-access phase from the registered decode, with PREADY, PRDATA and PSLVERR in
-the same cycles as before. Its read path and start gating were changed
-again after the search registers were added, as listed above.
-
-``kfs_fft`` missed the margin by 226 ps in the 18 x 16 products of
-``kfs_fft_cmul`` while each product was formed in one cycle, from the
-registered twiddle copy to the first product register. The products are now
-registered as partial products, as described above.
-
-Open failures
--------------
-
-No unit misses the margin on the RTL of this tree.
-
-Before the measures above, ``kfs_dedisp`` missed it by 53.4 ps on one address
-bit of ``dedisp_filterbank_overlay``, from ``u_curve.last_entry_q`` through
-the compare that formed ``decreasing``, and ``kfs_ctrl`` missed it by
-234.2 ps (TNS -1,432.9 ps) from ``u_pps.pps_count_q`` through the increment
-and the read multiplexer to ``apb_prdata``, with ``ctrl_ingress_pps_count``
-at -113.7 ps and the start gating at -80.8 ps from ``apb_psel``. A run of
-``kfs_ctrl`` with the new read path and the count copy but with the STOP and
-PPS_PERIOD strobes still formed from PSEL gave -21.6 ps, from ``apb_psel``
-through the PPS missing decision into the carry of a statistics counter.
-
-The boxcar search stays close to the margin. An earlier run of
-``kfs_dedisp`` gave -22.6 ps into the boxcar running sums
-(``u_boxcar.slot_running_q``), the run before the measures above gave
-51.3 ps, the run after them 26.3 ps and the current run 64.5 ps on the same
-endpoints. The same script on a copy of this tree with the run control still
-inside ``kfs_dedisp`` gave 35.9 ps there (103,433 cells), so the figure moves
-by some tens of picoseconds from one synthesis to the next, even for RTL that
-only differs in its hierarchy.
+Slack moves by tens of picoseconds or more from one synthesis to the next,
+even on a path whose RTL did not change. The boxcar running sums of
+``kfs_dedisp`` (``u_boxcar.slot_running_q``) show it most. In the row's run
+they do not set the unit's slack, so they have 174.0 ps or more. On the RTL
+of commit 3c9053f, with the same boxcar RTL, they had 64.5 ps, and a copy of
+that tree with the run control still inside ``kfs_dedisp`` gave 35.9 ps.
+Earlier forms of the search RTL gave from -22.6 to 51.3 ps there.
 
 Paths between units
 -------------------
@@ -293,8 +230,8 @@ Two units have paths from an input port to an output port:
   ``apb_pslverr``; ``chain_busy``, ``ingress_ctrl_running``,
   ``ingress_ctrl_config_count``, ``filterbank_ctrl_config_count``,
   ``dma_ctrl_head`` and ``dma_ctrl_axi_halted`` to ``apb_prdata``. In the
-  run of the table below, before the STOP and PPS_PERIOD strobes were taken
-  from the registered setup, ``apb_psel`` and ``apb_penable`` also reached
+  RTL of the first table below, whose STOP and PPS_PERIOD strobes were still
+  formed from PSEL and PENABLE, ``apb_psel`` and ``apb_penable`` also reached
   ``ctrl_ingress_start``, ``ctrl_ingress_pps_count`` and
   ``ctrl_ingress_sample_offset``.
 - ``kfs_ingress``: ``ctrl_ingress_commit_spectrum`` and
@@ -305,9 +242,11 @@ So some paths cross two links within one cycle, from ``kfs_ingress`` through
 from ``kfs_ctrl`` through ``kfs_ingress`` back into ``kfs_ctrl`` (the commit
 match). The check follows them as described.
 
-The table gives the worst link of each group, from the same ``make timing``
-run as the unit rows above. All 69 links passed in that run, before the
-search was added.
+The table gives the worst link of each group from the check that
+``make timing`` ran on the RTL of commit 8ed317a, before the transient search
+was added, in which all 69 links passed. The figures of ``kfs_ctrl``,
+``kfs_dma``, ``kfs_ingress``, ``kfs_filterbank``, ``kfs_separate`` and
+``kfs_integrator`` in that check are older than their rows above.
 
 ============================================  =======  ==============================================================================================
 Links                                         Margin   Worst path
@@ -330,14 +269,13 @@ The worst path over two links has a margin of 1,308.6 ps. It runs from the
 ``kfs_ctrl``, has 1,519.9 ps. The worst link ends at ``apb_prdata``, whose
 read multiplexer takes register and input values in the cycle of the access.
 
-The check has not been repeated with the new figures of ``kfs_integrator``,
-because it needs the port figures of both ends of every link, and the run of
-the integrator alone had none for the other units. With ``--bound`` for all
-nine other units at once, the paths that the bounds assume through each unit
-form loops (``kfs_ctrl`` to a unit and back), and the script stops on
-recursion. We therefore checked the five links of the integrator in two
-runs, with bounds for ``kfs_sk`` and ``kfs_dma`` in one and for ``kfs_ctrl``
-in the other, taken from the rows above. All five pass:
+The check needs the port figures of both ends of every link. With
+``--bound`` for all nine other units at once, the paths that the bounds
+assume through each unit form loops (``kfs_ctrl`` to a unit and back), and
+the script stops on recursion. The five links of ``kfs_integrator`` were
+therefore checked on its row (commit 6b530dc) in two runs, with bounds for
+``kfs_sk`` and ``kfs_dma`` in one and for ``kfs_ctrl`` in the other, from
+their rows of that commit. All five pass:
 
 ==============================================  =======
 Link                                            Margin
@@ -368,14 +306,13 @@ output port:
   the search status inputs to ``apb_prdata``.
 
 So the overlay request crosses two links in one cycle, from a search register
-through the filterbank's grant back into a search register. We ran
-``syn/timing_links.py`` on the figures of ``kfs_dedisp``,
-``kfs_filterbank``, ``kfs_ctrl`` and ``kfs_ingress`` from the runs above,
-with ``--bound`` for the seven other units from their rows in the table.
-With ``kfs_ctrl`` and ``kfs_ingress`` timed, the bounds form no loop. The
-script checked 85 links and all of them passed. The table is from its last
-run, on the rows of ``kfs_ctrl`` and ``kfs_dedisp`` after the PPS count and
-the run control moved, with the same bounds:
+through the filterbank's grant back into a search register. The table below
+is from ``syn/timing_links.py`` on the figures of ``kfs_dedisp`` and
+``kfs_ctrl`` on the RTL of commit 3c9053f and of ``kfs_filterbank`` and
+``kfs_ingress`` from their rows, with ``--bound`` for the seven other units
+from their rows measured before the search was added. With ``kfs_ctrl`` and
+``kfs_ingress`` timed, the bounds form no loop. The script checked 85 links,
+and all of them passed:
 
 ==================================================  =======  ==========================================================================
 Links                                               Margin   Worst path
@@ -392,26 +329,21 @@ Curve table answers                                 1,509.5  ``dedisp_ctrl_table
 Configuration and table requests to ``kfs_dedisp``  1,724.4  ``ctrl_units_table_req`` register to a search register
 ==================================================  =======  ==========================================================================
 
-The overlay request had -85.2 ps in the same check before ``decreasing`` was
-registered. The start pulse and the PPS count to the ingress have 1,226.6
-and 1,226.9 ps, against 665.2 and 647.1 ps before the changes to
-``kfs_ctrl``. The filterbank's links to the DMA have 1,038.6 ps or more. The
-seven bounds are taken from runs before the search, on RTL that the search
-did not change. The check was not repeated after the last changes to
-``kfs_dedisp``, because with the other units entered by ``--bound`` the
-script recurses without end on the loops between units, and the other units
-were not timed again.
+The start pulse and the PPS count to the ingress have 1,226.6 and 1,226.9 ps,
+and the filterbank's links to the DMA have 1,038.6 ps or more. The check has
+not been run on the rows of ``kfs_dedisp``, ``kfs_ctrl`` and ``kfs_dma``
+above, because with the other units entered by ``--bound`` the script
+recurses without end on the loops between units, and the other units were
+not timed again with them.
 
-After the new runs of ``kfs_ctrl`` and ``kfs_dma`` we ran
-``syn/timing_links.py`` as ``make timing`` does, with no figures of the other
-nine units in ``build/timing``. It checked the 7 links between the two units,
-which all pass (worst margin 878.5 ps, ``dma_ctrl_head`` through the
-``kfs_ctrl`` read multiplexer to ``apb_prdata``), and failed because 51 nets
-to the other units could not be checked. With ``--bound`` for those nine
-units, from their rows above, it stopped on recursion. The links of
-``kfs_ctrl`` and ``kfs_dma`` to the other units were therefore not checked
-again on the repaired RTL, and the link tables above are from before the
-repairs.
+On the figures of the ``kfs_ctrl`` and ``kfs_dma`` rows alone,
+``syn/timing_links.py`` as ``make timing`` runs it checks the 7 links
+between the two units, which pass (worst margin 878.5 ps, ``dma_ctrl_head``
+through the ``kfs_ctrl`` read multiplexer to ``apb_prdata``), and fails
+because it cannot check their 51 nets to the other units. With ``--bound``
+for those nine units it stops on recursion. The links of ``kfs_ctrl`` and
+``kfs_dma`` to the other units are therefore checked only on the earlier RTL
+of the link tables above.
 
 Not measured
 ------------
@@ -422,9 +354,9 @@ Not measured
 - The stand-in macros carry fixed delays, so RAM timing is only as good as
   their Liberty files.
 - The top level is not timed as one block. Its paths between units are
-  covered by the check above, with an estimate of 25 ps per gate level for
-  the logic of ``kfs_top``.
-- After the transient search was added, only ``kfs_dedisp``,
-  ``kfs_filterbank``, ``kfs_ctrl``, ``kfs_ingress`` and ``kfs_dma`` were timed
-  again, and ``make timing`` was not run over every unit.
+  checked as above, with an estimate of 25 ps per gate level for the logic
+  of ``kfs_top``, and not on the current rows of ``kfs_ctrl``, ``kfs_dma``
+  and ``kfs_dedisp``.
+- ``make timing`` has not run over every unit on one commit (see the RTL
+  column of Results).
 
