@@ -460,8 +460,10 @@ buffers, and times each piece alone in OpenSTA with ``syn/constraint.sdc`` at
 BC and WC. The two pieces are then joined with buffer chains on the
 receiver's clock, and the check fails if a link that meets hold at both of
 its ports alone misses it joined while the skew between the reference flops
-is within 26 ps. With the present budgets every such link passes, the
-closest by 28 ps at BC with 24.5 ps of skew. ``KFS_LINK_SDC`` names another
+is within the skew budget, which it reads from ``link_skew`` in the
+constraint file (26 ps), and it fails if the file sets no ``link_skew``.
+With the present budgets every such link passes, the closest by 28 ps at BC
+with 24.5 ps of skew. ``KFS_LINK_SDC`` names another
 constraint file to check.
 
 Composed port budgets

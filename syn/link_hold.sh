@@ -6,10 +6,6 @@ work="$root/build/link_hold"
 sdc="${KFS_LINK_SDC:-$root/syn/constraint.sdc}"
 lib_dir="${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM"
 
-# Clock skew between the reference flops of two pieces that the port budgets
-# cover, 1% of the cycle
-skew_budget=26.04
-
 if ! command -v sta > /dev/null; then
   echo "link_hold: sta not found" >&2
   exit 2
@@ -53,11 +49,15 @@ done
 
 # COMPOSITION
 # A link counts where both pieces meet hold at its ports alone and the skew is
-# within the budget. Rows past the budget are shown but not checked.
+# within the budget, the constraint file's link_skew. Rows past the budget are
+# shown but not checked.
 cd "$work"
-awk -v budget="$skew_budget" '
+awk -v sdc="$sdc" '
   function number(text) {
     return text ~ /^-?[0-9]+(\.[0-9]+)?$/
+  }
+  $1 == "link_skew" {
+    budget = $2
   }
   FNR == 1 {
     split(FILENAME, name, /[_.]/)
@@ -79,6 +79,11 @@ awk -v budget="$skew_budget" '
     cells[$2] = $4 == "" ? "none" : $4
   }
   END {
+    if (!number(budget)) {
+      print "link_hold: no link_skew in " sdc ", so the skew budget is unknown"
+      exit 2
+    }
+    printf "link_hold: skew budget %.2f ps, link_skew of %s\n", budget, sdc
     split("BC WC", corners, " ")
     for (c = 1; c <= 2; c++) {
       for (link = 0; link < links; link++) {
@@ -103,7 +108,7 @@ awk -v budget="$skew_budget" '
       corner = corners[c]
       checked_corner = 0
       for (row = 0; row < chains; row++) {
-        within = skew[corner, row] <= budget
+        within = skew[corner, row] <= budget + 0
         counted = 0
         worst = ""
         for (link = 0; link < links; link++) {

@@ -126,6 +126,9 @@ if {$step ne "joined"} {
   source $::env(KFS_LINK_SDC)
   set_propagated_clock [all_clocks]
   puts "reference [get_full_name $reference]"
+  if {[info exists link_skew]} {
+    puts [format "link_skew %.2f" $link_skew]
+  }
   set side [expr {$step eq "send" ? "-to" : "-from"}]
   for {set link 0} {$link < [llength $links]} {incr link} {
     set paths [find_timing_paths $side [get_ports link_$link] -path_delay min]

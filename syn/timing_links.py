@@ -3,7 +3,6 @@ import argparse
 import math
 import re
 import sys
-from functools import lru_cache
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -19,6 +18,11 @@ LINK_PS = PERIOD_PS - MARGIN_PS - 2 * PORT_BUDGET_PS
 
 # Gates of the top level between two units, per level of four-input gates
 GATE_PS = 25.0
+
+# Paths the search may follow before it gives up. Bounds for kfs_ctrl and
+# the units around it join nearly every port to every other, and the paths
+# then grow past counting.
+SEARCH_STEPS = 1_000_000
 
 # Instances whose ports are not timed, with the reason
 UNTIMED = {"kfs_rst_sync": "reset synchronizer, the reset net is a false path before placement"}
@@ -94,7 +98,9 @@ def bound_ports(module, input_slack, output_slack):
 
     Every port gets the worst slack of its side, and every input is taken to
     reach every output at the larger of the two, which no such path can beat
-    because both worst figures include the paths through the unit.
+    because both worst figures include the paths through the unit. A path
+    through a unit has at most LINK_PS of slack, at no delay, so a unit whose
+    larger figure reaches that has no such path and gets none.
     """
     matches = list(ROOT.glob(f"rtl/*/{module}.sv"))
     if len(matches) != 1:
@@ -114,8 +120,10 @@ def bound_ports(module, input_slack, output_slack):
         (inputs if direction == "input" else outputs)[name] = input_slack if direction == "input" else output_slack
     if not inputs or not outputs:
         raise CheckError(f"ports of {module} not found")
-    through = {name: {out: max(input_slack, output_slack) for out in outputs}
-               for name, slack in inputs.items() if slack is not None}
+    through = {}
+    if max(input_slack, output_slack) < LINK_PS:
+        through = {name: {out: max(input_slack, output_slack) for out in outputs}
+                   for name, slack in inputs.items() if slack is not None}
     return inputs, outputs, through
 
 
@@ -183,6 +191,7 @@ def main():
 
     instances, assigns = top_connections()
     ports = {}
+    bounded = set()
     missing = []
     for name, (module, _) in instances.items():
         if module in UNTIMED:
@@ -191,6 +200,7 @@ def main():
         if figures is None and module in bounds:
             print(f"links: {module} figures are bounds from its worst input and output slack")
             figures = bound_ports(module, *bounds[module])
+            bounded.add(name)
         if figures is None:
             missing.append(module)
         ports[name] = figures
@@ -200,74 +210,83 @@ def main():
     for sender, receiver, levels, net in links:
         outgoing.setdefault(sender, []).append((receiver, levels, net))
 
-    # Worst margin of any path that enters a unit at an input port and ends
-    # at a register or leaves the top level, counted from that port. Each link
-    # crossed costs one link budget and its gates.
-    @lru_cache(maxsize=None)
-    def rest(unit, port):
-        inputs, _, through = ports[unit]
-        best = (inputs.get(port), [f"{unit}.{port} to a register"])
-        if best[0] is None:
-            best = (math.inf, [f"{unit}.{port} unconstrained"])
-        for output, slack in through.get(port, {}).items():
-            onward = outgoing.get((unit, output), [])
-            if not onward and instances[unit][1].get(output) in unchecked_nets:
-                continue
-            if not onward:
-                if slack < best[0]:
-                    best = (slack, [f"{unit}.{port} through to {unit}.{output} at the top level"])
-            for (receiver, levels, _) in onward:
-                tail, path = rest(*receiver)
-                total = slack - LINK_PS - levels * GATE_PS + tail
-                if total < best[0]:
-                    best = (total, [f"{unit}.{port} through to {unit}.{output}"] + path)
-        return best
+    # PATH SEARCH
+    # Worst margin of a path that enters a unit at an input port, counted from
+    # that port. It ends at a register or a pin of kfs_top, or with leave only
+    # after it has left the unit again through a link. Each link crossed costs
+    # one link budget and its gates. A path is cut where it comes back to a
+    # port it has passed, because that would be a combinational loop, which
+    # elaboration rules out. So every real path is still followed, and the
+    # pass-throughs that a bound assumes cannot go round for ever.
+    steps = 0
 
-    # The same, for paths that leave the unit again through a link
-    @lru_cache(maxsize=None)
-    def onward_only(unit, port):
-        _, _, through = ports[unit]
-        best = (math.inf, [])
+    def worst_from(unit, port, visited, leave):
+        nonlocal steps
+        steps += 1
+        if steps > SEARCH_STEPS:
+            raise CheckError(f"path search stopped after {SEARCH_STEPS} steps, time more units than the bounds allow")
+        inputs, _, through = ports[unit]
+        mark = " (bound)" if unit in bounded else ""
+        best = (math.inf, [f"{unit}.{port} unconstrained"])
+        if not leave and inputs.get(port) is not None:
+            best = (inputs[port], [f"{unit}.{port} to a register{mark}"])
         for output, slack in through.get(port, {}).items():
-            for (receiver, levels, _) in outgoing.get((unit, output), []):
-                tail, path = rest(*receiver)
+            if (unit, output) in visited:
+                continue
+            step = f"{unit}.{port} through to {unit}.{output}{mark}"
+            onward = outgoing.get((unit, output), [])
+            if not onward and not leave and instances[unit][1].get(output) not in unchecked_nets:
+                if slack < best[0]:
+                    best = (slack, [f"{step} at the top level"])
+            for receiver, levels, _ in onward:
+                if receiver in visited:
+                    continue
+                tail, path = worst_from(*receiver, visited | {(unit, output), receiver}, False)
                 total = slack - LINK_PS - levels * GATE_PS + tail
                 if total < best[0]:
-                    best = (total, [f"{unit}.{port} through to {unit}.{output}"] + path)
+                    best = (total, [step] + path)
         return best
 
     receivers = {receiver for _, receiver, _, _ in links}
     rows = []
     multi = []
     untimed_links = 0
-    status = 0
     for sender, receiver, levels, net in sorted(links):
         unit, port = sender
         _, outputs, through = ports[unit]
+        mark = " (bound)" if unit in bounded else ""
         starts = []
         if outputs.get(port) is not None:
-            starts.append((outputs[port], f"register to {unit}.{port}"))
+            starts.append((outputs[port], f"register to {unit}.{port}{mark}"))
         for source, ends in through.items():
             if port in ends and (unit, source) not in receivers:
-                starts.append((ends[port], f"{unit}.{source} through to {unit}.{port}"))
-        tail, path = rest(*receiver)
+                starts.append((ends[port], f"{unit}.{source} through to {unit}.{port}{mark}"))
+        tail, path = worst_from(*receiver, {sender, receiver}, False)
         if not starts or math.isinf(tail):
             untimed_links += 1
             continue
         start_slack, start_text = min(starts)
-        margin = start_slack - LINK_PS - levels * GATE_PS + tail
-        if margin < 0:
-            status = 1
-        rows.append((margin, f"{unit}.{port}", f"{receiver[0]}.{receiver[1]}", levels,
-                     " / ".join([start_text] + path)))
-        tail, path = onward_only(*receiver)
+        rows.append((start_slack - LINK_PS - levels * GATE_PS + tail, f"{unit}.{port}",
+                     f"{receiver[0]}.{receiver[1]}", levels, " / ".join([start_text] + path)))
+        tail, path = worst_from(*receiver, {sender, receiver}, True)
         if not math.isinf(tail):
             multi.append((start_slack - LINK_PS - levels * GATE_PS + tail, " / ".join([start_text] + path)))
 
+    # REPORT
+    # A negative margin on a path that takes any figure from a bound is not
+    # proven either way, and it fails the check like any other.
     report = TIMING / "links.txt"
     lines = [f"{'margin_ps':>10}  {'from':<44} {'to':<44} gates  worst path"]
+    failed = unproven = 0
     for margin, start, end, levels, text in sorted(rows):
-        lines.append(f"{margin:10.1f}  {start:<44} {end:<44} {levels:5d}  {text}")
+        verdict = ""
+        if margin < 0 and "(bound)" in text:
+            unproven += 1
+            verdict = "  NOT PROVEN, bound figures"
+        elif margin < 0:
+            failed += 1
+            verdict = "  FAIL"
+        lines.append(f"{margin:10.1f}  {start:<44} {end:<44} {levels:5d}  {text}{verdict}")
     if multi:
         margin, text = min(multi)
         lines.append(f"worst path over two or more links: {margin:.1f} ps, {text}")
@@ -277,13 +296,12 @@ def main():
     report.write_text("\n".join(lines) + "\n")
     for module in sorted(set(missing)):
         print(f"links: {module} has no port slacks, run syn/timing_unit.sh {module}")
-    worst = min(rows)[0] if rows else None
-    if worst is None:
+    if not rows:
         print("links: FAIL, no link found")
         return 1
-    if unchecked:
-        status = 1
-    print(f"links: {len(rows)} links checked, worst margin {worst:.1f} ps, "
+    status = 1 if failed or unproven or unchecked else 0
+    print(f"links: {len(rows)} links checked, worst margin {min(rows)[0]:.1f} ps, "
+          f"{failed} failed, {unproven} not proven on bound figures, "
           f"{untimed_links} links without a timed path, "
           f"{len(unchecked)} nets not checked, {'FAIL' if status else 'pass'}")
     return status
