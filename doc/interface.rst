@@ -760,9 +760,10 @@ window, so each period brings one missing edge, decided at reference plus
 P+T, and one doubled edge, decided in the edge's cycle. The checker stays
 locked, and the time base keeps the old phase, one second per P cycles. The
 host relocks on the new phase by writing PPS_PERIOD, even with its current
-value. For a write with access cycle a, an edge in cycle a is ignored and
-STATUS.PPS_LOCKED is 0 from cycle a+1. The first edge from cycle a+1 on becomes
-the reference, and the checker locks as it does after reset, so on a steady
+value. For a write with access cycle a the checker decides nothing in cycle
+a: an edge in that cycle is ignored, and a window that ends in that cycle
+counts no missing edge. STATUS.PPS_LOCKED is 0 from cycle a+1. The first
+edge from cycle a+1 on becomes the reference, and the checker locks as it does after reset, so on a steady
 pin the third edge is the first accepted. While the checker is unlocked, no
 edge is missing, the PPS count holds and the sample offset keeps counting 8
 samples per cycle.
