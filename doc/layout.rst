@@ -453,18 +453,24 @@ macro is never the reference, because it has its own clock branch. PPS comes
 from the board and keeps delays from the clock port.
 
 ``syn/link_hold.sh``, which runs in the test suite as ``link_hold``, checks
-that the budgets compose. It writes small ASAP7 netlists of a sending and a
-receiving piece, with port flops from one buffer shallower to three deeper
-on the clock tree than the reference flop and behind up to six hold
-buffers, and times each piece alone in OpenSTA with ``syn/constraint.sdc`` at
-BC and WC. The two pieces are then joined with buffer chains on the
-receiver's clock, and the check fails if a link that meets hold at both of
-its ports alone misses it joined while the skew between the reference flops
-is within the skew budget, which it reads from ``link_skew`` in the
-constraint file (26 ps), and it fails if the file sets no ``link_skew``.
-With the present budgets every such link passes, the closest by 28 ps at BC
-with 24.5 ps of skew. ``KFS_LINK_SDC`` names another
-constraint file to check.
+that the budgets compose for data and for the reset. It writes small ASAP7
+netlists of a sending and a receiving piece, with port flops from one buffer
+shallower to three deeper on the clock tree than the reference flop and
+behind up to six hold buffers. Every link is built three times, once into the
+D pin of a ``DFFHQNx1`` and twice from a ``DFFASRHQNx1``, as the reset
+synchronizer drives ``rst_n``, into the ``RESETN`` or the ``SETN`` pin of a
+``DFFASRHQNx1``. Those are the two pins that ``rst_n`` drives in the
+synthesized units. Each piece is timed alone in OpenSTA with
+``syn/constraint.sdc`` at BC and WC. The two pieces are then joined with
+buffer chains on the receiver's clock, and the check fails if a link that
+meets hold or removal at both of its ports alone misses it joined while the
+skew between the reference flops is within the skew budget, which it reads
+from ``link_skew`` in the constraint file (26 ps). It also fails if the file
+sets no ``link_skew``. Recovery is reported and not checked, because the
+chains only delay the receiver's clock, which favours recovery. With the
+present budgets every such link passes, the closest by 27 ps in hold and by
+30 ps in removal, both at BC with 24.6 ps of skew. ``KFS_LINK_SDC`` names
+another constraint file to check.
 
 Composed port budgets
 ---------------------

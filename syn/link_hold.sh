@@ -48,13 +48,17 @@ for corner in BC WC; do
 done
 
 # COMPOSITION
-# A link counts where both pieces meet hold at its ports alone and the skew is
-# within the budget, the constraint file's link_skew. Rows past the budget are
-# shown but not checked.
+# A link counts in a hold or removal check where both pieces meet it at their
+# ports alone and the skew is within the budget, the constraint file's
+# link_skew. Rows past the budget are shown but not checked, and recovery is
+# only shown, because the skew chains delay the receiver and favour it.
 cd "$work"
 awk -v sdc="$sdc" '
   function number(text) {
     return text ~ /^-?[0-9]+(\.[0-9]+)?$/
+  }
+  function checks_of(link) {
+    return link < links - resets ? "hold" : "removal recovery"
   }
   $1 == "link_skew" {
     budget = $2
@@ -66,13 +70,14 @@ awk -v sdc="$sdc" '
   $1 == "links" {
     links = $2
     chains = $4
+    resets = $6
   }
   $1 == "send" || $1 == "receive" {
-    slack[corner, $1, $2] = $4
+    slack[corner, $4, $1, $2] = $5
     label[$2] = $3
   }
   $1 == "joined" {
-    joined[corner, $2, $3] = $4
+    joined[corner, $4, $2, $3] = $5
   }
   $1 == "skew" {
     skew[corner, $2] = $3
@@ -87,69 +92,84 @@ awk -v sdc="$sdc" '
     split("BC WC", corners, " ")
     for (c = 1; c <= 2; c++) {
       for (link = 0; link < links; link++) {
-        if (!number(slack[corners[c], "send", link]) || !number(slack[corners[c], "receive", link])) {
-          unread = unread " " corners[c] "/" link
-        }
-        for (row = 0; row < chains; row++) {
-          if (!number(joined[corners[c], row, link]) || !number(skew[corners[c], row])) {
-            unread = unread " " corners[c] "/" row "/" link
+        count = split(checks_of(link), checks, " ")
+        for (k = 1; k <= count; k++) {
+          key = corners[c] SUBSEP checks[k]
+          if (!number(slack[key, "send", link]) || !number(slack[key, "receive", link])) {
+            unread = unread " " corners[c] "/" checks[k] "/" link
           }
-        }
-      }
-    }
-    if (links == 0 || unread != "") {
-      print "link_hold: reports not readable (corner/link, corner/chain/link):" substr(unread, 1, 120) " (logs in build/link_hold)"
-      exit 2
-    }
-
-    printf "%-6s %-18s %8s %7s %8s %8s %8s  %s\n", "corner", "skew chain", "skew", "links",
-      "send", "receive", "joined", "worst link"
-    for (c = 1; c <= 2; c++) {
-      corner = corners[c]
-      checked_corner = 0
-      for (row = 0; row < chains; row++) {
-        within = skew[corner, row] <= budget + 0
-        counted = 0
-        worst = ""
-        for (link = 0; link < links; link++) {
-          send = slack[corner, "send", link]
-          receive = slack[corner, "receive", link]
-          if (send < 0 || receive < 0) {
-            continue
-          }
-          counted++
-          value = joined[corner, row, link]
-          if (worst == "" || value < joined[corner, row, worst]) {
-            worst = link
-          }
-          if (within && value < 0) {
-            failed++
-            if (failed <= 12) {
-              failures = failures sprintf("link_hold: FAIL %s %s at skew %.2f ps: send %.2f, receive %.2f, joined %.2f\n",
-                corner, label[link], skew[corner, row], send, receive, value)
+          for (row = 0; row < chains; row++) {
+            if (!number(joined[key, row, link]) || !number(skew[corners[c], row])) {
+              unread = unread " " corners[c] "/" checks[k] "/" row "/" link
             }
           }
         }
-        checked_corner += within ? counted : 0
-        note = within ? "" : " (past the budget, not checked)"
-        if (worst == "") {
-          printf "%-6s %-18s %8.2f %7d %8s %8s %8s %s\n", corner, cells[row], skew[corner, row], 0,
-            "-", "-", "-", note
-        } else {
-          printf "%-6s %-18s %8.2f %7d %8.2f %8.2f %8.2f  %s%s\n", corner, cells[row], skew[corner, row],
-            counted, slack[corner, "send", worst], slack[corner, "receive", worst], joined[corner, row, worst],
-            label[worst], note
-        }
       }
-      if (checked_corner == 0) {
-        print "link_hold: no link at " corner " meets hold alone on both sides, so nothing was checked"
-        exit 2
+    }
+    if (links == 0 || resets == 0 || unread != "") {
+      print "link_hold: reports not readable (corner/check/link, corner/check/chain/link):" substr(unread, 1, 120) \
+        " (logs in build/link_hold)"
+      exit 2
+    }
+
+    printf "%-6s %-9s %-18s %8s %7s %8s %8s %8s  %s\n", "corner", "check", "skew chain", "skew", "links",
+      "send", "receive", "joined", "worst link"
+    split("hold removal recovery", kinds, " ")
+    for (c = 1; c <= 2; c++) {
+      corner = corners[c]
+      for (k = 1; k <= 3; k++) {
+        check = kinds[k]
+        key = corner SUBSEP check
+        shown = check == "recovery"
+        checked_corner = 0
+        for (row = 0; row < chains; row++) {
+          within = skew[corner, row] <= budget + 0
+          counted = 0
+          worst = ""
+          for (link = 0; link < links; link++) {
+            if (index(checks_of(link), check) == 0) {
+              continue
+            }
+            send = slack[key, "send", link]
+            receive = slack[key, "receive", link]
+            if (send < 0 || receive < 0) {
+              continue
+            }
+            counted++
+            value = joined[key, row, link]
+            if (worst == "" || value < joined[key, row, worst]) {
+              worst = link
+            }
+            if (within && !shown && value < 0) {
+              failed++
+              failed_check[check]++
+              if (failed_check[check] <= 6) {
+                failures = failures sprintf("link_hold: FAIL %s %s %s at skew %.2f ps: send %.2f, receive %.2f, joined %.2f\n",
+                  corner, check, label[link], skew[corner, row], send, receive, value)
+              }
+            }
+          }
+          checked_corner += within ? counted : 0
+          note = shown ? " (shown, not checked)" : within ? "" : " (past the budget, not checked)"
+          if (worst == "") {
+            printf "%-6s %-9s %-18s %8.2f %7d %8s %8s %8s %s\n", corner, check, cells[row], skew[corner, row], 0,
+              "-", "-", "-", note
+          } else {
+            printf "%-6s %-9s %-18s %8.2f %7d %8.2f %8.2f %8.2f  %s%s\n", corner, check, cells[row], skew[corner, row],
+              counted, slack[key, "send", worst], slack[key, "receive", worst], joined[key, row, worst],
+              label[worst], note
+          }
+        }
+        if (!shown && checked_corner == 0) {
+          print "link_hold: no link at " corner " meets " check " alone on both sides, so nothing was checked"
+          exit 2
+        }
       }
     }
     if (failed > 0) {
       printf "%s", failures
-      print "link_hold: FAIL " failed " checks of links that meet hold alone on both sides fail joined" \
-        (failed > 12 ? " (first 12 shown)" : "")
+      printf "link_hold: FAIL %d hold and %d removal checks of links that meet them alone on both sides fail joined (first 6 of each shown)\n",
+        failed_check["hold"], failed_check["removal"]
       exit 1
     }
     print "link_hold: PASS"

@@ -1,6 +1,7 @@
 set work $::env(KFS_LINK_WORK)
 set step $::env(KFS_LINK_STEP)
 set flop DFFHQNx1_ASAP7_75t_R
+set reset_flop DFFASRHQNx1_ASAP7_75t_R
 
 # VARIANTS
 # A port flop's clock offset is its depth in buffers less that of the piece's
@@ -22,12 +23,28 @@ set receive_variants [variants {-1 0 3} {0 1 2 3 4 5 6}]
 set skew_chains {{} {INVx1 INVx1} BUFx2 {BUFx2 BUFx2} {BUFx4 INVx1 INVx1} {BUFx3 BUFx4}}
 
 # Link S-1p0/R+3p4 runs from a sender flop one buffer shallower than its
-# reference with no pad to a receiver flop three buffers deeper behind four pads
-set links {}
+# reference with no pad to a receiver flop three buffers deeper behind four pads.
+# Every pair runs into D, and again from an async reset flop, as the reset
+# synchronizer drives rst_n, into RESETN and into SETN of an async reset flop,
+# the pins that rst_n drives in the synthesized units (S-1p0/R+3p4/SETN).
+set pairs {}
 foreach send $send_variants {
   foreach receive $receive_variants {
-    lappend links [format "S%+dp%d/R%+dp%d" {*}$send {*}$receive]
+    lappend pairs [format "S%+dp%d/R%+dp%d" {*}$send {*}$receive]
   }
+}
+set links $pairs
+set pins [lrepeat [llength $pairs] D]
+foreach pin {RESETN SETN} {
+  foreach pair $pairs {
+    lappend links $pair/$pin
+    lappend pins $pin
+  }
+}
+set resets [expr {2 * [llength $pairs]}]
+
+proc pin {link} {
+  return [lindex $::pins $link]
 }
 
 # NETLIST
@@ -44,7 +61,7 @@ proc chain {out prefix from cells} {
 }
 
 proc piece {out name direction variants} {
-  global flop links
+  global flop reset_flop links
   set ports {}
   for {set link 0} {$link < [llength $links]} {incr link} {
     lappend ports link_$link
@@ -57,28 +74,54 @@ proc piece {out name direction variants} {
   puts $out "  wire reference_q;"
   puts $out "  $flop reference (.CLK($reference_clock), .D(reference_q), .QN(reference_q));"
 
-  # One group buffer per offset, so that both pieces load the root alike
-  set index 0
-  foreach variant $variants {
-    lassign $variant offset pads($index)
-    if {![info exists group($offset)]} {
-      set group($offset) [chain $out group_[incr groups] $root BUFx4]
+  # One group buffer per pin and offset, so that both pieces load the root
+  # alike and every branch drives as many flops as a D link's
+  foreach pin {D RESETN SETN} {
+    set index 0
+    foreach variant $variants {
+      lassign $variant offset pads($index)
+      if {![info exists group($pin,$offset)]} {
+        set group($pin,$offset) [chain $out group_[incr groups] $root BUFx4]
+      }
+      set branch($pin,$index) [chain $out branch_[incr branches] $group($pin,$offset) \
+        [lrepeat [expr {$offset + 2}] BUFx2]]
+      incr index
     }
-    set branch($index) [chain $out branch_$index $group($offset) [lrepeat [expr {$offset + 2}] BUFx2]]
-    incr index
   }
 
-  set receivers [expr {[llength $links] / [llength $::send_variants]}]
+  set receivers [llength $::receive_variants]
   for {set link 0} {$link < [llength $links]} {incr link} {
+    set pair [expr {$link % [llength $::pairs]}]
     puts $out "  wire q_$link;"
     if {$direction eq "output"} {
-      set index [expr {$link / $receivers}]
-      puts $out "  $flop launch_$link (.CLK($branch($index)), .D(q_$link), .QN(q_$link));"
+      set index [expr {$pair / $receivers}]
+      if {[pin $link] eq "D"} {
+        set cell $flop
+        set connections ""
+      } else {
+        set cell $reset_flop
+        set connections ", .SETN(1'b1), .RESETN(1'b1)"
+      }
+      puts $out "  $cell launch_$link (.CLK($branch([pin $link],$index)), .D(q_$link), .QN(q_$link)$connections);"
       puts $out "  assign link_$link = [chain $out pad_$link q_$link [lrepeat $pads($index) BUFx2]];"
     } else {
-      set index [expr {$link % $receivers}]
+      set index [expr {$pair % $receivers}]
       set data [chain $out pad_$link link_$link [lrepeat $pads($index) BUFx2]]
-      puts $out "  $flop capture_$link (.CLK($branch($index)), .D($data), .QN(q_$link));"
+      switch [pin $link] {
+        D {
+          set cell $flop
+          set connections ".D($data)"
+        }
+        RESETN {
+          set cell $reset_flop
+          set connections ".D(q_$link), .SETN(1'b1), .RESETN($data)"
+        }
+        SETN {
+          set cell $reset_flop
+          set connections ".D(q_$link), .SETN($data), .RESETN(1'b1)"
+        }
+      }
+      puts $out "  $cell capture_$link (.CLK($branch([pin $link],$index)), $connections, .QN(q_$link));"
     }
   }
   puts $out "endmodule\n"
@@ -103,7 +146,7 @@ if {$step eq "netlist"} {
   }
   puts $out "endmodule"
   close $out
-  puts "links [llength $links] chains [llength $skew_chains]"
+  puts "links [llength $links] chains [llength $skew_chains] resets $resets"
   exit
 }
 
@@ -113,6 +156,14 @@ foreach lib $::env(KFS_LINK_LIBS) {
 }
 read_verilog $work/link_hold.v
 link_design link_$step
+
+# Checks of a link, each with the path type that finds it
+proc checks {link} {
+  if {[pin $link] ne "D"} {
+    return {removal min recovery max}
+  }
+  return {hold min}
+}
 
 proc slack {paths} {
   if {[llength $paths] != 1} {
@@ -129,10 +180,18 @@ if {$step ne "joined"} {
   if {[info exists link_skew]} {
     puts [format "link_skew %.2f" $link_skew]
   }
-  set side [expr {$step eq "send" ? "-to" : "-from"}]
   for {set link 0} {$link < [llength $links]} {incr link} {
-    set paths [find_timing_paths $side [get_ports link_$link] -path_delay min]
-    puts "$step $link [lindex $links $link] [slack $paths]"
+    if {$step eq "send"} {
+      set ends [list -to [get_ports link_$link]]
+    } elseif {[pin $link] ne "D"} {
+      set ends [list -from [get_ports link_$link] -to [get_pins capture_$link/[pin $link]]]
+    } else {
+      set ends [list -from [get_ports link_$link]]
+    }
+    foreach {check type} [checks $link] {
+      set paths [find_timing_paths {*}$ends -path_delay $type]
+      puts "$step $link [lindex $links $link] $check [slack $paths]"
+    }
   }
   exit
 }
@@ -145,9 +204,11 @@ set_propagated_clock [all_clocks]
 lassign $::env(KFS_LINK_REFERENCES) send_reference receive_reference
 for {set index 0} {$index < [llength $skew_chains]} {incr index} {
   for {set link 0} {$link < [llength $links]} {incr link} {
-    set paths [find_timing_paths -from [get_pins send_$index/launch_$link/CLK] \
-      -to [get_pins receive_$index/capture_$link/D] -path_delay min]
-    puts "joined $index $link [slack $paths]"
+    foreach {check type} [checks $link] {
+      set paths [find_timing_paths -from [get_pins send_$index/launch_$link/CLK] \
+        -to [get_pins receive_$index/capture_$link/[pin $link]] -path_delay $type]
+      puts "joined $index $link $check [slack $paths]"
+    }
   }
   set early [get_property [get_pins send_$index/$send_reference] arrival_min_rise]
   set late [get_property [get_pins receive_$index/$receive_reference] arrival_min_rise]
