@@ -1084,7 +1084,7 @@ frame or a STOP the closed port hides the extra cycle, and only a commit in
 the walking phase shows it, so ``walk_commit_12`` commits at the frame
 boundary inside walks that span more than a spectrum (LOG2_POINTS 12, S = 3,
 V = 128, four groups with every delay 0). It fails on that bug with
-``a_store_writes_before_verdict``, and the other ten cases pass on it.
+``a_store_writes_before_verdict``, and the other eleven cases pass on it.
 ``search_commit`` at the top level fails on it as well, with
 ``a_no_request_before_old_writes_end`` in E + 2.
 

@@ -172,7 +172,9 @@ The chain inputs (``ingress_ctrl_running``, ``ingress_ctrl_spectrum``,
 PPS pin are free and unrelated to each other, so the properties hold for any
 ingress, including one that pulses a take while nothing is armed. A property
 that compares a value with the cycle before is checked only when the reset
-was released in both cycles.
+was released in both cycles. The harness counts the data registers of all
+four table windows as table data, SEARCH_CURVE data (0x061C) among them, and
+its shadow range ends at SEARCH_THRESHOLD (0x0144).
 
 Properties
 ----------
@@ -265,19 +267,12 @@ change of ``cfg`` while the bank tracks the shadows.
 Findings
 --------
 
-When the search registers were added, the harness still took SEARCH_CURVE
-data (0x061C) for a register, and the proof failed ``register_access_no_wait``
-on an access that waited for the curve's answer. The harness now treats the
-data registers of all four windows as table data, and its shadow range ends
-at SEARCH_THRESHOLD (0x0144). Both tasks pass again, the proof in 64 s and
-the cover task in 12 s with 11 of 11 reached, each run alone beside
-simulation builds.
-
-The first proof run failed ``misaligned_refused``. A table data access at an
-address with bits [1:0] not zero (a write to 0x060E, for example) went to the
-table, moved the window index and completed without PSLVERR when the unit
-accepted it. The register decode now takes the table path only for aligned
-addresses, so such an access is unmapped, gets PSLVERR and changes nothing.
+The proof found one fault of the RTL, through ``misaligned_refused``. A
+table data access at an address with bits [1:0] not zero (a write to 0x060E,
+for example) went to the table, moved the window index and completed without
+PSLVERR when the unit accepted it. The register decode takes the table path
+only for aligned addresses, so such an access is unmapped, gets PSLVERR and
+changes nothing.
 
 Limits
 ------
@@ -633,18 +628,16 @@ what they do not build: the connections inside ``kfs_dma`` (each ring's
 offer, accept, publish and recovered signals, and the recovery signals both
 rings share), the invariants of both rings held in one state, and the
 arbitration. The induction closes at the same limits because each ring's
-invariants already hold against a free other ring. It costs more, though.
-In a trial that asserted ring 0's invariants alone on the same model, the
-induction took about 2 minutes, against about 8 for ``slot``.
+invariants already hold against a free other ring.
 
 With the arbitration rule inverted in a copy of the harness (the ring
 served last is taken again), a bounded run of the ``slot`` model failed it
 at step 20, the first offer that both rings make after ring 1 was served
 in step 15. With the harness's OKAY count raised by one for bursts of three
 beats, the ``words0`` induction of the job failed on the record words, as
-the one-ring trial did. A search for one run in which both rings publish, each beside
-a burst of the other, reached no such run by step 44 in 26 minutes, so the
-job covers the two publications in separate runs.
+it does in the ``record`` job. The job covers the two publications in separate
+runs, because a search for one run in which both rings publish, each beside
+a burst of the other, reached none by step 44 in 26 minutes.
 
 The times in the jobs table for the ``pair`` job come from one run of the
 job alone with ``nice -n 10 sby -f -j 2`` beside layout runs, at a load
@@ -661,11 +654,10 @@ The ``system`` task is bounded at 28 cycles. Each further step costs about
 past the time the formal run allows. In 28 cycles from reset the free
 environment can start both rings, admit, abort and drop records, issue
 bursts, and take responses and error responses, but it cannot publish a
-record. The earlier bounded search of this job, with the bus always ready
-and records of 144 bytes, found the first publication at step 38, and a
-slower bus or a longer record only delays it. So 28 cycles is not enough for
-the watched-word rule, and on the whole DMA with both rings it rests on its
-twin in every DMA unit test and every top-level test. The ``pair`` job
+record. The earliest publication that the ``reach`` tasks find, with free
+record lengths and a free slave, comes in step 37. The bound therefore never
+reaches the watched-word rule, which on the whole DMA with both rings rests
+on its twin in every DMA unit test and every top-level test. The ``pair`` job
 proves the slot rule and record atomicity unbounded on the whole DMA with
 both rings, within its occupancy limits, so the bound adds runs near reset
 without those limits and with the ring decisions computed rather than cut.
@@ -712,21 +704,20 @@ would fail while the DMA is right.
 
 The slot table reads itself through the publish offset, which the SMT
 memory model takes for a combinational loop, so the slot tasks map memories
-to flops. From the invariants, bitwuzla decides the slot rule in a single
-state in about ten seconds, where yices gave no answer in over a minute.
-The induction step grows steeply with occupancy. On ring 0, in runs
-outside ``make formal`` beside one other job, it took about one minute at
-five records and five bursts, two and a half at six, nearly four at seven
-and eight minutes at eight. At the built capacity of 16 records and 32 bursts no run gave an
-answer (bitwuzla and yices for several minutes each, abc pdr for five
-minutes). We keep seven in ``make formal`` to stay inside its time.
+to flops. They use bitwuzla, which decides the slot rule in a single state
+from the invariants in about ten seconds, where yices gave no answer in over
+a minute.
 
-The record properties gave no answer in one induction within the time we
-allow a task on the loaded machine. With the slot invariants asserted beside
-them, a ring 0 run was stopped after seven minutes, and with the slot
-invariants assumed but the chain and burst properties together, after nine.
-Proved in three steps, each taking the one before as assumptions, every step
-answers in a few minutes.
+The limit of seven records and seven bursts keeps the slot tasks inside the
+time of ``make formal``. The induction step grows steeply with occupancy
+(on ring 0 about one minute at five records and five bursts, nearly four at
+seven and eight at eight), and at the built capacity of 16 records and 32
+bursts neither bitwuzla, yices nor abc pdr gave an answer within several
+minutes.
+
+The record properties are proved in three steps, each of which answers in a
+few minutes, because one induction of them all gave no answer within a
+task's time on the loaded machine.
 
 Limits
 ~~~~~~
@@ -923,10 +914,9 @@ fails at step 12, so the bound rests on the alternate-cycle rule. With the
 scan reading on every cycle of its pass (``scan_read`` without the phase
 bit), ``scan_alternate`` fails at step 4.
 
-``formal/run.sh`` picks up the job with the others. In a copy of the tree
-holding only this job, it passed all four tasks, printed ``FAIL table
-filterbank`` and exited with 1 with the filterbank bound at r+7, and failed
-the ``cover`` task with its depth cut to 12.
+In a copy of the tree holding only this job, ``formal/run.sh`` printed
+``FAIL table filterbank`` and exited with 1 with the filterbank bound at r+7,
+and failed the ``cover`` task with its depth cut to 12.
 
 Run time
 ~~~~~~~~
@@ -938,8 +928,8 @@ unit, so the model keeps 99 flops for the PFB, 314 for the filterbank and
 92 for the ingress, harness included. The RAMs, the datapaths and the
 histogram program fall outside it, and only the filterbank's gain-read
 schedule, which must never read the table RAM in two cycles running, takes
-part in its proof. The ``curve`` and ``curve_cover`` tasks take about one
-second each, run alone beside simulation builds at a load average of 15 to
+part in its proof. The times of the ``curve`` and ``curve_cover`` tasks come
+from runs of each alone beside simulation builds at a load average of 15 to
 20.
 
 Limits
@@ -1200,20 +1190,19 @@ rules they rest on are worth stating.
 * The run before a restart still writes the accumulator for eight cycles
   after it. A frame that is not the last of its record and ends in
   E_r - 1 has its last write in E_r + 8, and at C below 16 that word may lie
-  in the search region. With requests from E_r + 3, as the note first
-  allowed, an earlier ``data_cover`` run reached such an overwrite at step
-  133 (a commit from C = 1 to C = 16 in step 129, a search write of word 61
-  granted in 132 and the old record's write of word 61 in 133). The note now
-  lets a run request only from E_r + 9, the harness assumes this,
-  ``run_word_kept`` proves that it suffices, and
+  in the search region. With requests allowed from E_r + 3, ``data_cover``
+  reached such an overwrite at step 133 (a commit from C = 1 to C = 16 in
+  step 129, a search write of word 61 granted in 132 and the old record's
+  write of word 61 in 133). The note lets a run request only from E_r + 9,
+  the harness assumes this, ``run_word_kept`` proves that it suffices, and
   ``a_no_request_before_old_writes_end`` asserts it in simulation. The unit
-  meets it without a change, because its first write of a run is a
-  value-store write after the old run's last value beat or a word A write
-  after the verdict, both later than E_r + 12.
+  meets it, because its first write of a run is a value-store write after
+  the old run's last value beat or a word A write after the verdict, both
+  later than E_r + 12.
 * The overlay port needs the frame form of the input. With frames cut short
   by early frame_starts, a datapath read and write of the accumulator meet in
-  one cycle and the read is lost, which the first run of ``port`` showed at
-  step 11. The stream convention excludes it, and the SK unit never sends
+  one cycle and the read is lost, as ``port`` showed at step 11 without that
+  input rule. The stream convention excludes it, and the SK unit never sends
   such frames.
 * The queue needs pops at least two cycles apart, which APB gives. With pops
   in consecutive cycles an entry fetched from the array becomes the head
@@ -1224,18 +1213,12 @@ Run time
 
 The times in the jobs table come from single-task runs of ``sby -f -j 1``
 on the development machine, beside simulation builds at a load average of
-15 to 20. The ``miter`` task keeps the control of both filterbanks, and
-abc pdr closes it in about one minute. The ``data`` induction needs no more
-than 12 steps because its invariants pin every long-lived state, and the
-pipeline between the input and the RAM port is nine cycles deep. The cover
-tasks take most of the job's time, ``data_cover`` 1 minute 23 seconds, whose
-last cover falls at step 153, and ``queue_cover`` 38 s. Each task needs less
-than 0.1 GB.
-
-``formal/run.sh`` picks up the job with the others. In a copy of the tree
-holding only the ``ctrl``, ``table`` and ``dedisp`` jobs it passed all 14
-tasks in 5 minutes 31 seconds with the three jobs side by side, beside
-simulation builds, and ``data_cover`` ended the run.
+15 to 20. The ``miter`` task, which keeps the control of both filterbanks,
+is the longest proof. The ``data`` induction needs no more than 12 steps
+because its invariants pin every long-lived state, and the pipeline between
+the input and the RAM port is nine cycles deep. The cover tasks take most of
+the job's time, because the last cover of ``data_cover`` falls at step 153.
+Each task needs less than 0.1 GB.
 
 Limits
 ~~~~~~

@@ -99,9 +99,10 @@ used for every unit, so that the figures of all units compare.
   equal except for the module name and the numbering of private names. It
   repeats until nothing merges, so that parents of merged modules can merge
   in turn. A merged module is named after its source module with a
-  ``$shared<n>`` suffix. In ``kfs_fft`` the 847 elaborated modules become 60,
-  and the 124 butterflies, the 55 rotator multipliers and the 13 twiddle
-  generators are one module each.
+  ``$shared<n>`` suffix. In ``kfs_fft`` at full size this step of ``make
+  synth`` merges 787 of the 861 elaborated modules (the top included), so 74
+  remain, and the 124 butterflies, the 55 rotator multipliers and the 13
+  twiddle generators are one module each.
 - ``SYNTH_HIERARCHICAL=1`` keeps every module whose estimated size is over
   ``SYNTH_MINIMUM_KEEP_SIZE`` NAND2 equivalents through mapping, and flattens
   smaller ones into their parent. The threshold of 1,000 is the ASAP7

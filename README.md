@@ -200,8 +200,9 @@ The `make synth` and `make timing` rows of `kfs_ctrl`, `kfs_dma` and
 `kfs_dedisp`, the `make synth` row of `kfs_filterbank` and the SRAM bits of
 every unit were measured on the RTL of this tree. The other units' rows come
 from earlier runs. Since then their RTL has changed only in checkers and
-comments, in search additions to the package that they do not use, and in a
-RAM wrapper option that gives the same macros at full size. The top level is
+comments, in search additions to the package that they do not use, in a RAM
+wrapper option that gives the same macros at full size, and in the name of
+one local parameter of `kfs_sk_channel` (`S2_MAX`). The top level is
 not timed as one block. Hold is checked in layout, piece by piece, and between
 pieces it follows from the port budgets (see Layout).
 
