@@ -1762,18 +1762,19 @@ package kfs_tb_pkg;
       pps_2 = 1'b0;
     endfunction
 
-    // Events of cycle now from the PPS pin, one call per cycle. An edge in the
-    // access cycle of a PPS_PERIOD write is ignored, as if the pin had not risen.
+    // Events of cycle now from the PPS pin, one call per cycle. The access cycle
+    // of a PPS_PERIOD write decides nothing: an edge there is ignored, and a
+    // window that ends there counts no missing edge.
     function logic [2:0] pps_events(longint now, logic pin, bit period_write);
       logic [2:0] events = '0;  // missing, doubled, accepted
-      bit rising = pps_1 === 1'b1 && pps_2 !== 1'b1 && !period_write;
+      bit rising = pps_1 === 1'b1 && pps_2 !== 1'b1;
       pps_2 = pps_1;
       pps_1 = pin;
       if (now == tolerance_due) begin
         tolerance = tolerance_next;
         tolerance_due = -1;
       end
-      if (period == 0) return events;
+      if (period == 0 || period_write) return events;
       if (locked) begin
         // The window ends at or past reference + P + T, where an edge is still
         // good. An edge lies past the end only in the cycle a lowered tolerance

@@ -20,9 +20,10 @@ class PpsChecker:
         self.period_at = [(0, 0)]
         self.resets = [(cycle, cycle + length + RESET_RELEASE) for cycle, length in resets]
 
-        # an edge in the access cycle of a period write is ignored
-        period_accesses = {access for access, kind, _ in settings if kind == 'period'}
-        events = [(pin + 1, 2, 'edge', None) for pin in pins if pin + 1 not in period_accesses]
+        # the access cycle of a period write decides nothing, and an edge there is ignored
+        self._period_accesses = {access for access, kind, _ in settings if kind == 'period'}
+        events = [(pin + 1, 2, 'edge', None) for pin in pins
+                  if pin + 1 not in self._period_accesses]
         # a period write acts from the cycle after its access, a tolerance write
         # from the cycle after that
         events += [(access + (2 if kind == 'tolerance' else 1), 1, kind, value)
@@ -80,7 +81,7 @@ class PpsChecker:
             # tolerance in force, so a lowered tolerance that puts that point in the
             # past ends it in the first cycle the new value acts.
             decision = max(self._reference + period + tolerance, self._examined)
-            if decision >= cycle:
+            if decision >= cycle or decision in self._period_accesses:
                 break
             if not self._locked:
                 self._reference = None
@@ -145,6 +146,10 @@ class PpsChecker:
 
     def locked_at(self, cycle):
         return self._last(self.lock_changes, cycle)[1]
+
+    def locks_in(self, cycle):
+        """True in the cycle of the edge that locks the checker."""
+        return (cycle, True) in self.lock_changes
 
     def period_in(self, cycle):
         return self._last(self.period_at, cycle)[1]

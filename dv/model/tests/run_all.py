@@ -517,10 +517,21 @@ def pps_missing_and_doubled():
     base = pps.PpsChecker(steady, settings + [(4100, 'period', period)], [], 9000)
     check([e for e, _ in base.accepted] == [2101, 3101, 6101, 7101, 8101],
           'edge in the cycle after the access %s' % base.accepted)
-    # a missing edge decided in the access cycle still counts
+    # a window that ends in the access cycle counts no missing edge, one that
+    # ends in the cycle before does, and one that ends after it is unlocked
     gap = [pin for pin in steady if pin != 4100]
-    base = pps.PpsChecker(gap, settings + [(4103, 'period', period)], [], 9000)
-    check(base.missing == [4103], 'missing decision in the access cycle %s' % base.missing)
+    for access, missing in ((4102, []), (4103, []), (4104, [4103])):
+        base = pps.PpsChecker(gap, settings + [(access, 'period', period)], [], 9000)
+        check(base.missing == missing, 'window end and access %d %s' % (access, base.missing))
+        check(base.count_at(access + 1) == 2 + len(missing) and base.locked_at(access)
+              and not base.locked_at(access + 1), 'count and lock after access %d' % access)
+        check([e for e, _ in base.accepted] == [2101, 3101, 7101, 8101],
+              'edges after access %d %s' % (access, base.accepted))
+    # an unlocked checker's reference ends there too, and the next edge starts again
+    base = pps.PpsChecker(gap[:1] + [pin for pin in gap if pin > 4100],
+                          settings + [(1103, 'period', period)], [], 9000)
+    check(not base.missing and [e for e, _ in base.accepted] == [7101, 8101],
+          'unlocked window end in the access cycle %s %s' % (base.missing, base.accepted))
 
 
 @test
