@@ -1055,13 +1055,13 @@ Test                    What it checks
                         the last spectrum of a record after its first beats, old value beats
                         after a restart mark (V = 16, and V = 8 with the old ``record_start``),
                         commits in the walking phase, a close mark in E with the step-4 push
-                        in E + 1 and the push in E + 2,
-                        a run of 65,600 time samples, and walks that end 40 cycles before their
-                        deadline and in its last cycle
+                        in E + 1 and the push in E + 2, refused runs whose verdict falls on the
+                        last beat of a value-store word, a run of 65,600 time samples, and walks
+                        that end 40 cycles before their deadline and in its last cycle
 ======================  ==========================================================================
 
-``dedisp_run_unit`` runs twelve cases, each a schedule of up to 1,500 runs at
-LOG2_POINTS 11 (one at 10 and one at 12). Every kind of run end is also played with a reset
+``dedisp_run_unit`` runs thirteen cases, each a schedule of up to 1,500 runs at
+LOG2_POINTS 11 (one at 10 and two at 12). Every kind of run end is also played with a reset
 in its place, and in the first cycle after each reset the testbench writes the
 curve and pops the empty queue. The pushes, the queue entries, drops and
 CANDIDATE_LEVEL come from the reference model, run on the schedule that the
@@ -1090,9 +1090,22 @@ V = 128, four groups with every delay 0). It fails on that bug with
 
 With the two fixes of the refusal and the verdict (Design review note, Run
 end in the RTL) undone on a copy, ``admission_end`` fails on
-``a_verdict_in_run``. No test in the tree reaches the fault that the
-refusal's value-store fix mends, a refused run whose verdict falls on the
-last beat of a value-store word. No case puts a word's last beat in the
-verdict cycle, so ``dedisp_run_unit`` passes with that fix alone undone.
-``a_no_request_unsearched`` asserts against the fault in every run.
+``a_verdict_in_run``.
+
+The refusal's value-store fix is reached by ``refusal_store`` alone. The
+unit reaches its verdict max(V + 11, N_DM + 19) cycles after E_r, and the
+value beats keep their phase to the restart mark, so the verdict moves only
+in steps of 16 cycles and cannot be swept cycle by cycle across a word's
+beats. Of the sizes 10 to 13, only LOG2_POINTS 12 with C = 16, S = 1 and
+N_DM up to 112 puts the last beat of a value-store word (channel 24 of word
+0, in E_r + 139) in the verdict cycle. The case plays each refusal after the
+filterbank check there (RATE at N_DM up to 64 only), 78 runs in all, half of
+them ended by a broken frame one to four cycles after that beat. Nine more
+runs with N_DM from 128 to 256 move the verdict over the later beats of the
+record. The case fails unless at least 70 refused runs have a word's last
+beat in the verdict cycle and at least eight have it elsewhere among the
+beats. With the fix undone on a copy of the RTL it fails on
+``a_no_request_unsearched`` in the cycle after the first such verdict, and
+with that assertion removed as well, the testbench reports a request after a
+refusal.
 

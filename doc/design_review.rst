@@ -884,11 +884,8 @@ fixed in the RTL.
        verdict (21 of 48 such runs).
      - serious
      - The refusal stops value-store writes in its own cycle.
-     - None in the tree. ``a_no_request_unsearched`` (no request in a run
-       with the search off, check 1 failed, or after a refusal) asserts
-       against it in every run, but no case puts a word's last beat in the
-       verdict cycle, and ``dedisp_run_unit`` passes with the fix undone
-       (Transient search note, Tests).
+     - ``a_no_request_unsearched``, and ``dedisp_run_unit``
+       (``refusal_store`` fails on it with the fix undone on a copy).
    * - A run_end mark in the cycle of the admission's verdict pulse. The
        curve's verdict output stayed high in that cycle, against the rule
        that no verdict comes in a run_end mark's cycle. Status and events

@@ -410,6 +410,56 @@ def case_deadline(case):
     final_run(case, set64, **R64)
 
 
+def case_refusal_store(case):
+    """Refused runs whose verdicts fall among the beats of record 0. At
+    LOG2_POINTS 12 with C = 16 and S = 1 the beat with channel 24, which
+    completes value-store word 0, comes in E_r + 139, inside the verdict bound
+    E_r + V + N_DM + 32. Each reason is played at N_DM of 16 to 112, and N_DM
+    of 128 to 256 moves the verdict over the later beats of the record."""
+    monotonic = case.curve(ramp(case.entries))
+    bent = case.curve(np.concatenate([ramp(case.entries // 2),
+                                      ramp(case.entries // 2, top=100, bottom=65535)]))
+    base = dict(R16, c=4, time_sum=1)
+    channels = (case.points // 2) >> base['c']
+    refusals = (
+        (search.CHANNELS, monotonic, [dict(curve_count=channels - 1)]),
+        (search.CURVE, bent, [{}]),
+        (search.DIODE, monotonic, [dict(diode_enable=1, diode_period=64, diode_on=32)]),
+        (search.DELAY, monotonic, [dict(search_dk=300)]),
+        (search.FIT, monotonic, [dict(search_widths=8, search_dk=1)]),
+        (search.RATE, monotonic, [dict(search_dk=4), dict(search_dk=0)]),
+    )
+
+    def reason_of(curve_set, fields):
+        fields = dict(fields)
+        curve_count = fields.pop('curve_count', channels)
+        fb = {'enable': 1, 'c': fields.pop('c'), 'S': fields.pop('time_sum'), 'bits': 0}
+        return search.admit(case.points, fb, config.make(search_enable=1, **fields),
+                            case.curves[curve_set], curve_count)[0]
+
+    # beat with channel 24 in record 0, pair 3 of V/8
+    word_end = case.frame - 1 + 12 - (2 << base['c']) * (channels // 8 - 4)
+    for groups in range(1, 8):
+        for reason, curve_set, choices in refusals:
+            # RATE needs a light load, so it is missing at the larger N_DM
+            for choice in choices:
+                fields = dict(base, search_groups=groups, **choice)
+                if reason_of(curve_set, fields) != reason:
+                    continue
+                # a STOP after record 2, and a broken frame one to four cycles after the beat
+                case.add(curve_set, end_offset=3 * case.frame, records=4, **fields)
+                case.add(curve_set, end_kind=END_BROKEN,
+                         end_offset=word_end + 1 + case.random.randint(0, 3), records=1,
+                         gap=BROKEN_GAP + case.random.randint(0, 6), **fields)
+                break
+    for groups in range(8, 17):
+        fields = dict(base, search_groups=groups, curve_count=channels + 1)
+        if reason_of(monotonic, fields) != search.CHANNELS:
+            raise ValueError('sweep run with %d groups is not refused' % groups)
+        case.add(monotonic, end_offset=3 * case.frame, records=4, **fields)
+    final_run(case, monotonic)
+
+
 CASES = {
     'admission_end': (11, case_admission_end),
     'admission_reset': (11, case_admission_reset),
@@ -423,6 +473,7 @@ CASES = {
     'long_run': (11, case_long_run),
     'old_beats_10': (10, case_old_beats_10),
     'walk_commit_12': (12, case_walk_commit_12),
+    'refusal_store': (12, case_refusal_store),
 }
 
 
@@ -696,6 +747,7 @@ class Checker:
         pushes, pops = self.pushes()
         self.levels()
         verdicts = self.status()
+        self.verdicts = verdicts
         return pushes, pops, verdicts
 
 
@@ -800,6 +852,50 @@ def require_long_run(checker):
     need(checker, len(late), 2, 'pushes of time samples past 65,536')
 
 
+def value_beats(checker, index):
+    """Cycles of the value beats of run index as the bench schedules them, each
+    with whether it carries the last channel of a value-store word (channel
+    25m + 24 or V - 1)."""
+    run = checker.plan['runs'][index]
+    c, span = run['fb']['c'], run['fb']['S'] * checker.frame
+    channels = (checker.points // 2) >> c
+    step, pairs = 2 << c, channels // 8
+    restart = checker.dump.starts[index]
+    end, reset = checker.dump.ends[index]
+    cut = end if end >= 0 else reset
+    beats = {}
+    for t in range(run['records']):
+        close = restart + (t + 1) * span - 1
+        for pair in range(pairs):
+            if close - checker.frame + step * (pair + 1) >= cut:
+                continue
+            for half in (0, 1):
+                first = 8 * pair + 4 * half
+                beats[close + 12 + half - step * (pairs - 1 - pair)] = any(
+                    o % 25 == 24 or o == channels - 1 for o in range(first, first + 4))
+    return beats
+
+
+def require_refusal_store(checker):
+    reason = reasons(checker)
+    on_word_end = 0
+    among_beats = 0
+    for index, verdict in checker.verdicts.items():
+        if reason.get(index) in (None, search.ADMITTED):
+            continue
+        beats = value_beats(checker, index)
+        if beats.get(verdict):
+            on_word_end += 1
+        elif beats and min(beats) < verdict < max(beats):
+            among_beats += 1
+    need(checker, on_word_end, 70,
+         "refused run with a value-store word's last beat in its verdict cycle")
+    need(checker, among_beats, 8,
+         "refused run with its verdict among the beats, off a word's last beat")
+    checker.notes.append('%d refused runs with a word\'s last beat in the verdict cycle, %d with the '
+                         'verdict among the beats elsewhere' % (on_word_end, among_beats))
+
+
 REQUIREMENTS = {
     'admission_end': lambda c: require_admission(c, END_BROKEN),
     'admission_reset': lambda c: require_admission(c, END_RESET),
@@ -813,6 +909,7 @@ REQUIREMENTS = {
     'deadline': require_deadline,
     'long_run': require_long_run,
     'walk_commit_12': require_walk_commit,
+    'refusal_store': require_refusal_store,
 }
 
 
@@ -862,6 +959,8 @@ def main():
     if getattr(checker, 'refusal_at_mark', 0):
         print('%s: %d refusal events in the cycle of the run_end mark, from verdicts in E'
               % (args.case, checker.refusal_at_mark))
+    for text in checker.notes:
+        print('%s: %s' % (args.case, text))
     print('PASS %s: %d runs, %d pushes, %d pops, %d verdicts' % (args.case, runs, pushes, pops,
                                                                   len(verdicts)))
     return 0

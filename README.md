@@ -332,12 +332,14 @@ search.
   checkers of the search and the filterbank. `kfs_dedisp_boxcar` and
   `kfs_dedisp_curve` have 633 and 616 lines that are neither blank nor
   comment, a little over the guide of about 600 for a submodule.
-- No test in the tree reaches the fault that the refusal's value-store fix
-  mends (Design review note, Run end in the RTL), a refused run whose verdict
-  falls on the last beat of a value-store word and which writes that word in
-  the next cycle. `a_no_request_unsearched` asserts against it in every run,
-  but no case puts a word's last beat in the verdict cycle, and
-  `dedisp_run_unit` passes with the fix undone on a copy.
+- The fault that the refusal's value-store fix mends (Design review note,
+  Run end in the RTL) is reached at one point only. `refusal_store` of
+  `dedisp_run_unit` puts the last beat of value-store word 0 in the verdict
+  cycle at LOG2_POINTS 12, C = 16 and S = 1, and fails with the fix undone on
+  a copy. The verdict cannot be moved cycle by cycle across a word's beats at
+  the unit's ports, so no case has it on the last beat of a later word or
+  while a complete word still waits in the store queue (Transient search
+  note, Tests).
 - The mutant table has 48 rows. Its first draw gave 18 of 30 rows in control
   logic, rows may not leave the table, so six data rows were drawn to bring
   it to half. The search's 12 rows were drawn on its new lines only, in
