@@ -140,13 +140,13 @@ the commit in the RTL column.
 ==================  =======  ======  =======  =======  =======  ==================================================================================
 Unit                Cells    Slack   Input    Output   RTL      Worst path
 ==================  =======  ======  =======  =======  =======  ==================================================================================
-``kfs_ingress``     26,769   179.5   179.5    179.5    01536f5  commit spectrum input to ``ingress_ctrl_commit_taken``
+``kfs_ingress``     26,769   179.5   179.5    179.5    024f19b  commit spectrum input to ``ingress_ctrl_commit_taken``
 ``kfs_fft``         631,537  161.4   726.2    1,095.4  8ed317a  lane rotator ``kfs_twiddle`` (lane 4), inside the coarse-fine product
 ``kfs_dma``         77,137   221.0   563.9    937.6    670768f  ring 0 ``publish_ptr_q`` to the drop counter ``close_drop_count``
 ``kfs_ctrl``        12,170   193.8   193.8    193.8    670768f  ``ingress_ctrl_running`` through the write checks to ``apb_pslverr``
 ``kfs_twiddle``     5,732    555.7   839.1    1,194.6  067f04a  inside the coarse-fine product
-``kfs_filterbank``  60,260   2.8     2.8      2.8      01536f5  ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
-``kfs_dedisp``      103,157  174.0   174.0    174.0    38ccb29  ``filterbank_dedisp_value`` through the run end to the overlay request
+``kfs_filterbank``  60,260   2.8     2.8      2.8      024f19b  ``sk_filterbank_frame`` through the run end and launch decode to the overlay grant
+``kfs_dedisp``      103,157  174.0   174.0    174.0    024f19b  ``filterbank_dedisp_value`` through the run end to the overlay request
 ``kfs_pfb``         96,282   665.4   859.5    1,104.5  067f04a  coefficient from the memory module to the tap product register ``high_q``
 ``kfs_separate``    33,891   409.4   409.4    1,174.3  6860f54  ``fft_separate_frame`` to the held status register
 ``kfs_stokes``      67,313   112.8   883.8    1,188.8  067f04a  stage 1 registers to one partial product of stage 2
@@ -159,8 +159,10 @@ Synthesis note lists under Results. The reorder banks of ``kfs_separate``
 choose their macro shape by count, which gives the same macros at full size.
 The other changes are in checkers, a renamed local parameter, a RAM wrapper
 parameter whose default keeps the old shape, and package additions that the
-units do not read. No row was measured again after them, and the rows of
-``kfs_dedisp``, ``kfs_dma`` and ``kfs_ctrl`` are on the RTL of this tree.
+units do not read. No row was measured again after them. The rows of ``kfs_ingress``,
+``kfs_filterbank``, ``kfs_dedisp``, ``kfs_dma`` and ``kfs_ctrl`` are on the
+RTL of this tree, and these runs gave the same cells and slacks as the
+earlier runs of the same units.
 ``syn/timing_unit.sh`` now reads ``rtl/common/kfs_rst_sync.sv`` with the
 other common files, because the walk frame of ``kfs_dedisp`` instantiates it.
 
@@ -218,10 +220,24 @@ lists for each link the worst path that crosses it first, with its margin
 (the sum of slacks less k x 521 ps and the gates). ``make timing`` runs it
 after the units and fails on a negative margin or on a unit of ``kfs_top``
 without figures in ``build/timing``. A unit left out of a run counts with its
-last figures there. ``--bound unit=input,output`` enters a unit without
-figures from its worst input and output slack, with a path from every input
-to every output at the larger of the two, which is a safe bound because both
-worst figures include the paths through the unit.
+last figures there.
+
+The search stops a path where it comes back to a port that it has already
+passed. Such a path would be a combinational loop, which ``make elab`` rules
+out, so every real path is still followed. A path may cross one unit twice
+through different ports, as a real path can.
+
+``--bound unit=input,output`` enters a unit without figures from its worst
+input and output slack. Every port takes the worst figure of its side, and
+every input is taken to reach every output at the larger of the two. No real
+path through the unit can have less slack, because both worst figures
+include the paths through it. A path through a unit has at most 521 ps of
+slack, at zero delay, so a unit whose larger figure reaches 521 ps has no
+such path and its bound assumes none. A link whose worst path has a negative
+margin and takes any figure from a bound is listed as not proven and fails
+the check like a link that fails on real figures. The search also fails
+after a million steps, which bounds on ``kfs_ctrl`` and the units around it
+can reach.
 
 Two units have paths from an input port to an output port:
 
@@ -242,56 +258,6 @@ So some paths cross two links within one cycle, from ``kfs_ingress`` through
 from ``kfs_ctrl`` through ``kfs_ingress`` back into ``kfs_ctrl`` (the commit
 match). The check follows them as described.
 
-The table gives the worst link of each group from the check that
-``make timing`` ran on the RTL of commit 8ed317a, before the transient search
-was added, in which all 69 links passed. The figures of ``kfs_ctrl``,
-``kfs_dma``, ``kfs_ingress``, ``kfs_filterbank``, ``kfs_separate`` and
-``kfs_integrator`` in that check are older than their rows above.
-
-============================================  =======  ==============================================================================================
-Links                                         Margin   Worst path
-============================================  =======  ==============================================================================================
-``chain_busy`` from eight units               467.9    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-Ingress status to control                     703.5    ``ingress_ctrl_spectrum`` register to a ``kfs_ctrl`` register
-Start, stop, commit and time base to ingress  872.7    ``ctrl_ingress_commit_spectrum`` register to an ingress register
-Counters and state read by control            884.6    ``filterbank_ctrl_config_count`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-Configuration to every unit                   968.1    ``ctrl_ingress_live`` register to an ingress register
-Signal chain, ingress to DMA                  1,077.8  ``fft_separate_frame`` register to a ``kfs_separate`` register
-Events to the statistics counters             1,137.1  ``ingress_ctrl_overrange_event`` register to a ``kfs_ctrl`` register
-Table answers                                 1,495.5  PFB ``table_rsp`` register to a ``kfs_ctrl`` register
-Table requests                                1,499.2  ``ctrl_units_table_req`` register to a PFB register
-============================================  =======  ==============================================================================================
-
-The worst path over two links has a margin of 1,308.6 ps. It runs from the
-``filterbank_busy`` register through ``chain_busy`` and the start gating of
-``kfs_ctrl`` into an ingress register. The commit match, from
-``ctrl_ingress_commit_spectrum`` through ``kfs_ingress`` back into
-``kfs_ctrl``, has 1,519.9 ps. The worst link ends at ``apb_prdata``, whose
-read multiplexer takes register and input values in the cycle of the access.
-
-The check needs the port figures of both ends of every link. With
-``--bound`` for all nine other units at once, the paths that the bounds
-assume through each unit form loops (``kfs_ctrl`` to a unit and back), and
-the script stops on recursion. The five links of ``kfs_integrator`` were
-therefore checked on its row (commit 6b530dc) in two runs, with bounds for
-``kfs_sk`` and ``kfs_dma`` in one and for ``kfs_ctrl`` in the other, from
-their rows of that commit. All five pass:
-
-==============================================  =======
-Link                                            Margin
-==============================================  =======
-``integrator_busy`` to ``chain_busy``           664.4
-``integrator_dma_ctrl`` to ``kfs_dma``          1,023.7
-``integrator_dma_data`` to ``kfs_dma``          1,048.1
-``integrator_dma_header`` to ``kfs_dma``        1,048.1
-``sk_integrator_release`` from ``kfs_sk``       1,810.3
-==============================================  =======
-
-A bound is never better than the unit's own port figure, so a full run with
-the same figures for the other units can only give these links more margin.
-Paths that go on from ``chain_busy`` through ``kfs_ctrl`` into a third unit
-were not followed, because the other units had no figures in those runs.
-
 The transient search adds 16 links and these paths from an input port to an
 output port:
 
@@ -306,44 +272,51 @@ output port:
   the search status inputs to ``apb_prdata``.
 
 So the overlay request crosses two links in one cycle, from a search register
-through the filterbank's grant back into a search register. The table below
-is from ``syn/timing_links.py`` on the figures of ``kfs_dedisp`` and
-``kfs_ctrl`` on the RTL of commit 3c9053f and of ``kfs_filterbank`` and
-``kfs_ingress`` from their rows, with ``--bound`` for the seven other units
-from their rows measured before the search was added. With ``kfs_ctrl`` and
-``kfs_ingress`` timed, the bounds form no loop. The script checked 85 links,
-and all of them passed:
+through the filterbank's grant back into a search register.
 
-==================================================  =======  ==========================================================================
+The check below is from ``syn/timing_links.py`` on the rows of ``kfs_ctrl``,
+``kfs_dma``, ``kfs_ingress``, ``kfs_filterbank`` and ``kfs_dedisp``, which
+are on the RTL of this tree. The other six units enter by ``--bound`` from
+their rows. Each of them has a larger worst figure than the 521 ps that a
+path through a unit can keep, so their bounds assume no path from an input
+to an output:
+
+.. code-block:: sh
+
+   python3 syn/timing_links.py --bound kfs_pfb=859.5,1104.5 \
+     --bound kfs_fft=726.2,1095.4 --bound kfs_separate=409.4,1174.3 \
+     --bound kfs_stokes=883.8,1188.8 --bound kfs_sk=445.4,1188.8 \
+     --bound kfs_integrator=1142.3,1083.4
+
+It checked all 85 links of ``kfs_top``, and every one passes on real
+figures or on bounds (none is left not proven). The table gives the worst
+link of each group.
+
+==================================================  =======  ==========================================================================================
 Links                                               Margin   Worst path
-==================================================  =======  ==========================================================================
-Overlay request, ``kfs_dedisp`` to the filterbank   263.6    search register, request, filterbank grant, a search register
-``filterbank_busy`` to ``chain_busy``               497.1    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
-Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           432.0    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
-Value tap, the filterbank to ``kfs_dedisp``         620.7    value register, run end, request, filterbank grant, a search register
-Queue head and search status read by control        696.8    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
-``sk_filterbank_frame`` to the filterbank           800.4    ``kfs_sk`` bound, filterbank grant, a search register
-Overlay answer, the filterbank to ``kfs_dedisp``    825.1    ``filterbank_dedisp_overlay`` register to a search register
-Search events to the statistics counters            1,198.0  ``dedisp_ctrl_dropped_event`` register to a ``kfs_ctrl`` register
-Curve table answers                                 1,509.5  ``dedisp_ctrl_table_rsp`` register to a ``kfs_ctrl`` register
-Configuration and table requests to ``kfs_dedisp``  1,724.4  ``ctrl_units_table_req`` register to a search register
-==================================================  =======  ==========================================================================
+==================================================  =======  ==========================================================================================
+Overlay request, ``kfs_dedisp`` to the filterbank   185.1    search register, request, filterbank grant, a search register
+``chain_busy`` from eight units                     476.8    ``filterbank_busy`` register, two gate levels, ``kfs_ctrl`` to ``apb_pslverr``
+Queue pop, ``kfs_ctrl`` to ``kfs_dedisp``           490.5    ``apb_psel``, ``ctrl_dedisp_pop``, drop decision, a ``kfs_ctrl`` counter
+Value tap, the filterbank to ``kfs_dedisp``         570.8    value register, run end, request, filterbank grant, a search register
+Status and counts read by control                   676.5    ``dedisp_ctrl_head`` register, ``kfs_ctrl`` read multiplexer to ``apb_prdata``
+Ingress status to control                           710.6    ``ingress_ctrl_running`` register, ``kfs_ctrl`` to ``apb_pslverr``
+``sk_filterbank_frame`` to the filterbank           746.0    ``kfs_sk`` bound, filterbank grant, a search register
+Overlay answer, the filterbank to ``kfs_dedisp``    770.7    ``filterbank_dedisp_overlay`` register to a search register
+Start, stop, commit and time base to the ingress    872.7    ``ctrl_ingress_commit_spectrum`` register to an ingress register
+Configuration to every unit                         968.1    ``ctrl_ingress_live`` register to an ingress register
+Signal chain, ingress to DMA                        984.0    ``fft_separate_frame`` (bound) to a ``kfs_separate`` register (bound)
+Events to the statistics counters                   1,046.8  ``sk_ctrl_flagged_event`` (bound) to a ``kfs_ctrl`` register
+Table answers                                       1,432.0  PFB ``table_rsp`` (bound) to a ``kfs_ctrl`` register
+Table requests                                      1,494.5  ``ctrl_units_table_req`` register to a PFB register (bound)
+==================================================  =======  ==========================================================================================
 
-The start pulse and the PPS count to the ingress have 1,226.6 and 1,226.9 ps,
-and the filterbank's links to the DMA have 1,038.6 ps or more. The check has
-not been run on the rows of ``kfs_dedisp``, ``kfs_ctrl`` and ``kfs_dma``
-above, because with the other units entered by ``--bound`` the script
-recurses without end on the loops between units, and the other units were
-not timed again with them.
-
-On the figures of the ``kfs_ctrl`` and ``kfs_dma`` rows alone,
-``syn/timing_links.py`` as ``make timing`` runs it checks the 7 links
-between the two units, which pass (worst margin 878.5 ps, ``dma_ctrl_head``
-through the ``kfs_ctrl`` read multiplexer to ``apb_prdata``), and fails
-because it cannot check their 51 nets to the other units. With ``--bound``
-for those nine units it stops on recursion. The links of ``kfs_ctrl`` and
-``kfs_dma`` to the other units are therefore checked only on the earlier RTL
-of the link tables above.
+Of the links of ``kfs_ctrl`` and ``kfs_dma``, the worst between the two is
+878.5 ps (``dma_ctrl_head`` through the ``kfs_ctrl`` read multiplexer to
+``apb_prdata``), and the worst from the DMA to control is 1,004.5 ps
+(``dma_ctrl_axi_halted``). The worst path over two or more links is the
+overlay request above, 185.1 ps. The start pulse and the PPS count to the
+ingress have 1,169.2 and 1,193.7 ps.
 
 Not measured
 ------------
@@ -355,8 +328,7 @@ Not measured
   their Liberty files.
 - The top level is not timed as one block. Its paths between units are
   checked as above, with an estimate of 25 ps per gate level for the logic
-  of ``kfs_top``, and not on the current rows of ``kfs_ctrl``, ``kfs_dma``
-  and ``kfs_dedisp``.
+  of ``kfs_top`` and with bounds for six units.
 - ``make timing`` has not run over every unit on one commit (see the RTL
   column of Results).
 

@@ -156,7 +156,7 @@ dedispersed series.
 | On-chip SRAM at full size, logical bits as the RTL declares them | at most 44 Mbit (44,000,000 bits) | 43,888,768 bits, 111,232 below the limit, held in stand-in macros of 44,438,272 bits | `make synth` |
 | Standard cells and cell area at full size, per unit | reported | 1,697,949 cells and 230,812.2 µm² in all (macros 1,859,489.8 µm²), 122,343 cells of them in `kfs_dedisp` | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, full size, before placement, slow corner, setup only, 20% margin | 0 or more | +2.8 ps (`kfs_filterbank`, frame input to the overlay grant) to +665.4 ps, every unit, `kfs_dedisp` +174.0 ps (value input through the run end to the overlay request) | `make timing` |
-| Paths between units against their link budget, same run | 0 or more | every one of 85 links, worst margin 263.6 ps (the overlay request from `kfs_dedisp` to the filterbank), in the check run again after the search was added, and not repeated after the last changes to `kfs_dedisp` or the repairs of `kfs_ctrl` and `kfs_dma`, whose 7 links between them pass with 878.5 ps at least (Known issues, Timing note) | `make timing` |
+| Paths between units against their link budget | 0 or more | every one of 85 links, worst margin 185.1 ps (the overlay request from `kfs_dedisp` to the filterbank), on the figures of `kfs_ctrl`, `kfs_dma`, `kfs_ingress`, `kfs_filterbank` and `kfs_dedisp` timed on this tree and with bounds from their rows for the six other units, which assume no path through them (Timing note, Paths between units) | `make timing` |
 | Ports of `kfs_top`, 2^10 | two 64-bit sample lanes with valid, APB4 32-bit, AXI4 128-bit master, PPS, noise-diode output, interrupt | driven and checked by the ADC, APB host, AXI4 slave and PPS models in every top-level run | `make coverage` |
 | Output congestion, 2^10 | no stall, whole records dropped and counted, none corrupted | `ring_full`, `ring_full_both`, `fifo_overflow` and `stop_restart` pass, with the drop counts of headers and counters as the model gives them | `make coverage` |
 | Sample ingress, 2^10 and 2^12 | alignment-pattern check, overrange counters, 256-bin histogram per polarization, tone-plus-noise test source | every output matches the model in every cycle (`ingress_unit`), and `pattern_overrange`, `histogram` and `test_source` pass | `make coverage` |
@@ -196,15 +196,16 @@ that must write coverage data, to the testbench host's header check of a held
 record, and to the README and the notes. The dB and LSB figures of the FFT
 and twiddle unit tests are those given in their notes.
 
-The `make synth` and `make timing` rows of `kfs_ctrl`, `kfs_dma` and
-`kfs_dedisp`, the `make synth` row of `kfs_filterbank` and the SRAM bits of
-every unit were measured on the RTL of this tree. The other units' rows come
-from earlier runs. Since then their RTL has changed only in checkers and
+The `make timing` rows of `kfs_ctrl`, `kfs_dma`, `kfs_ingress`,
+`kfs_filterbank` and `kfs_dedisp`, the `make synth` rows of `kfs_ctrl` and
+`kfs_dma` and the SRAM bits of every unit were measured on the RTL of this
+tree. The other rows come from earlier commits, which the Synthesis and
+Timing notes name. Since then the RTL of those units has changed only in checkers and
 comments, in search additions to the package that they do not use, in a RAM
 wrapper option that gives the same macros at full size, and in the name of
 one local parameter of `kfs_sk_channel` (`S2_MAX`). The top level is
-not timed as one block. Hold is checked in layout, piece by piece, and between
-pieces it follows from the port budgets (see Layout).
+not timed as one block. Hold and reset removal are checked in layout, piece
+by piece, and between pieces they follow from the port budgets (see Layout).
 
 The `make targets` figures (`full_size`, `search_reference`, the target
 measurements with `full_rate_full_size`, and the FFT unit test at 2^17) were
@@ -288,12 +289,10 @@ search.
   The largest of them need 10 to 21 GB each in routing, and ring 0 and the
   reorder halves must run alone on this machine. The 26 ps skew budget
   between pieces is not measured, because the top level is not laid out.
-- The check of paths between units was not repeated after the PPS checker
-  and ring geometry repairs. `kfs_ctrl` and `kfs_dma` were timed again alone
-  (+193.8 and +221.0 ps), and the 7 links between the two pass, but
-  `syn/timing_links.py` cannot check their 51 nets to the other units without
-  those units' figures in the same run, nor with bounds (see the transient
-  search item below).
+- The check of paths between units ran on five units timed on this tree and
+  bounds for the other six, whose rows come from earlier commits with the
+  same logic (Timing note, Results). `make timing` has not run over every
+  unit on one commit.
 - X-only noise leaves the total Y power 80.06 dB below the total X power,
   which meets the 80 dB line, but not every channel on its own. Over 8
   spectra of white noise the per-channel ratio has its median at 80.1 dB,
@@ -323,11 +322,7 @@ search.
 - An ARM is refused for about five frames after a start (STATUS.START_LOADING,
   Interface note, Commit), so the earliest spectrum that a commit made after
   a start can name is about 6 at full size.
-- The transient search: `syn/timing_links.py --bound` cannot follow the
-  loops between units when other units enter as bounds. In the last timing
-  run of `kfs_dedisp` its overlay request output went from 268.3 to 244.2 ps
-  of slack, so the worst link margin (263.6 ps, on that request) would fall
-  by about 24 ps if nothing else moved. The netlist test of the search runs
+- The transient search: the netlist test of the search runs
   at 13, not at the sizes of its layout pieces, and its build leaves out the
   checkers of the search and the filterbank. `kfs_dedisp_boxcar` and
   `kfs_dedisp_curve` have 633 and 616 lines that are neither blank nor
