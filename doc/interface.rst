@@ -812,8 +812,10 @@ PPS_LATCH_OFFSET       sample offset within that spectrum
 PPS_LATCH_COUNT        the new PPS count
 =====================  =================================================================================================================
 
-For a start on PPS the latch reads spectrum 0, offset 0 and valid. The latch
-is also taken at accepted edges while no run is active, with bit 31 clear.
+A read with access cycle t returns the latch of the last accepted edge
+before cycle t, so the values of an edge read from the cycle after it. For a
+start on PPS the latch reads spectrum 0, offset 0 and valid. The latch is
+also taken at accepted edges while no run is active, with bit 31 clear.
 Before the first start after reset the position counts as if a start pulse
 had come in cycle R+2, the cycle in which the internal reset is released (see
 Reset).

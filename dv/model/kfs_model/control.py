@@ -653,9 +653,6 @@ def _plan(case, sizes, idles, polls):
             return regs.compose_shadow(name, shadow), 0xFFFFFFFF
         if field == 'irq':
             return irq_bits(access), IRQ_MODEL_MASK | (IRQ_AXI_ERROR if axi_error_known else 0)
-        near_pps = checker.events_near(access, 4)
-        if near_pps and field != 'status':
-            raise ValueError('read of %s in cycle %d meets a PPS decision' % (field, access))
         if field == 'pps_count':
             return checker.count_at(access), 0xFFFFFFFF
         if field == 'status':

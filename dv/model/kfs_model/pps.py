@@ -168,10 +168,5 @@ class PpsChecker:
                 return edge
         return None
 
-    def events_near(self, cycle, margin):
-        cycles = [e for e, _ in self.accepted] + self.missing + self.doubled
-        cycles += [c for c, _ in self.lock_changes[1:]]
-        return any(abs(c - cycle) <= margin for c in cycles)
-
     def count_events(self, events, after, before):
         return sum(1 for c in events if after < c < before)

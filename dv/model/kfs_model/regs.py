@@ -224,9 +224,9 @@ MODEL_READS = [('PPS_LATCH_SPECTRUM_LO', 'latch_lo'), ('PPS_LATCH_SPECTRUM_HI', 
                ('PPS_COUNT', 'pps_count'), ('STATUS', 'status')]
 
 
-def pps_reads(cycle):
+def pps_reads(cycle, names=None):
     return [(cycle, 'R', REGISTERS[name], ('model', field), 0xFFFFFFFF)
-            for name, field in MODEL_READS]
+            for name, field in MODEL_READS if names is None or name in names]
 
 
 def ring_writes(ring, base, size, enable=True):

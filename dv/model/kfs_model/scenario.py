@@ -185,9 +185,10 @@ class Scenario:
         for addr, data in regs.start_pps_writes():
             self.timeline.append((cycle, 'W', addr, data))
 
-    def read_pps(self, cycle):
-        """Reads the PPS latch, PPS_COUNT and STATUS; the model fills in the values."""
-        self.timeline += regs.pps_reads(cycle)
+    def read_pps(self, cycle, *names):
+        """Reads the PPS latch, PPS_COUNT and STATUS, or only the registers named;
+        the model fills in the values."""
+        self.timeline += regs.pps_reads(cycle, names or None)
 
     def stop(self, cycle):
         for addr, data in regs.stop_writes():
