@@ -249,10 +249,15 @@ lane stage, rotator frame and the cross-lane stage at 10. The Layout note
 lists the pieces with their cell counts and results.
 
 The minimum port delays compose across a link (Synthesis note,
-Constraints), so hold between pieces follows from each piece's own sign-off
-while the clock tree that joins them keeps the skew between their reference
-flops within its budget. The suite's `link_hold` check times small pieces
-alone and joined in OpenSTA to show it.
+Constraints). Each receiving piece assumes that an input changes no earlier
+than the clock edge at its reference flop, and each sending piece holds its
+outputs for 26 ps after its own edge, which covers the clock skew between the
+reference flops of two pieces up to that budget. So for the pieces laid out
+with these budgets, hold between pieces and removal of the synchronized
+`rst_n` follow from each piece's own sign-off. The suite's `link_hold` check
+times small pieces alone and joined in OpenSTA, with links into D and into
+the `RESETN` and `SETN` pins of an asynchronous reset flop, and the closest
+link passes hold by 27 ps and removal by 30 ps at BC with 24.6 ps of skew.
 
 ## Status
 
