@@ -744,7 +744,8 @@ one was missing. T should stay below P/2.
   the new reference and starts the count again. If no edge comes by the
   reference plus P+T, the checker waits for a new first edge.
 * The second consecutive good edge is the first accepted edge, and the
-  checker is locked from then on.
+  checker is locked from then on. STATUS.PPS_LOCKED reads 1 from the cycle
+  after that edge.
 * Locked, a good edge is accepted and becomes the reference. An edge before
   P-T is doubled: it is counted, raises PPS_DOUBLED and is otherwise ignored.
   If no edge has come when the window ends (see below), the edge is missing.

@@ -299,7 +299,7 @@ def main():
     if not rows:
         print("links: FAIL, no link found")
         return 1
-    status = 1 if failed or unproven or unchecked else 0
+    status = 1 if failed or unproven or unchecked or missing or untimed_links else 0
     print(f"links: {len(rows)} links checked, worst margin {min(rows)[0]:.1f} ps, "
           f"{failed} failed, {unproven} not proven on bound figures, "
           f"{untimed_links} links without a timed path, "
