@@ -671,9 +671,6 @@ def _plan(case, sizes, idles, polls):
                 value |= STATUS_START_LOADING
             held_value, held_mask = held_status(access)
             mask = STATUS_MODEL_MASK & ~STATUS_RUN_ACTIVE | held_mask
-            # the edge that locks the checker may show in its own cycle or the next
-            if checker.locks_in(access):
-                mask &= ~STATUS_PPS_LOCKED
             return value | held_value, mask
 
         found = checker.last_accepted(access)

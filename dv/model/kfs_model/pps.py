@@ -16,7 +16,7 @@ class PpsChecker:
         self.missing = []       # decision cycles
         self.doubled = []       # edge cycles
         self.points = [(0, 0, None)]   # (first cycle, count, offset origin or None)
-        self.lock_changes = [(0, False)]
+        self.lock_changes = [(0, False)]   # (cycle from which STATUS.PPS_LOCKED reads it, value)
         self.period_at = [(0, 0)]
         self.resets = [(cycle, cycle + length + RESET_RELEASE) for cycle, length in resets]
 
@@ -118,10 +118,11 @@ class PpsChecker:
         elif period - tolerance <= cycle - self._reference <= period + tolerance:
             self._good += 1
             self._reference = cycle
-            # the second consecutive good edge is the first accepted one
+            # The second consecutive good edge is the first accepted one, and
+            # STATUS shows the lock from the next cycle.
             if self._good >= 2:
                 self._locked = True
-                self.lock_changes.append((cycle, True))
+                self.lock_changes.append((cycle + 1, True))
                 self._accept(cycle)
         else:
             self._reference = cycle
@@ -146,10 +147,6 @@ class PpsChecker:
 
     def locked_at(self, cycle):
         return self._last(self.lock_changes, cycle)[1]
-
-    def locks_in(self, cycle):
-        """True in the cycle of the edge that locks the checker."""
-        return (cycle, True) in self.lock_changes
 
     def period_in(self, cycle):
         return self._last(self.period_at, cycle)[1]

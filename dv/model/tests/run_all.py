@@ -500,6 +500,10 @@ def pps_missing_and_doubled():
                           [], 9000)
     check([e for e, _ in base.accepted] == [2101, 3101, 6101, 7101, 8101],
           'unlock on a period write %s' % base.accepted)
+    # STATUS shows the lock from the cycle after the locking edge
+    check([base.locked_at(cycle) for cycle in (2100, 2101, 2102)] == [False, False, True]
+          and [base.locked_at(cycle) for cycle in (6100, 6101, 6102)] == [False, False, True],
+          'lock around the locking edges %s' % base.lock_changes)
 
     # an edge in the access cycle of a period write is ignored, good or doubled,
     # and one in the next cycle is the new reference
@@ -527,7 +531,9 @@ def pps_missing_and_doubled():
               and not base.locked_at(access + 1), 'count and lock after access %d' % access)
         check([e for e, _ in base.accepted] == [2101, 3101, 7101, 8101],
               'edges after access %d %s' % (access, base.accepted))
-    # an unlocked checker's reference ends there too, and the next edge starts again
+    # An unlocked checker's window end in the access cycle counts nothing, and
+    # the next edge starts again. This cannot show where the reference ends,
+    # because the write clears it from the cycle after the access anyway.
     base = pps.PpsChecker(gap[:1] + [pin for pin in gap if pin > 4100],
                           settings + [(1103, 'period', period)], [], 9000)
     check(not base.missing and [e for e, _ in base.accepted] == [7101, 8101],

@@ -138,7 +138,7 @@ def scenario(p):
     assert [cycle for cycle, _ in checker.accepted] == accepted, 'model: accepted edges'
     assert checker.missing == missing, 'model: missing edges'
     assert checker.doubled == doubled, 'model: doubled edges'
-    assert checker.lock_changes[1:] == [(pins[2], True)], 'model: lock changes'
+    assert checker.lock_changes[1:] == [(pins[2] + 1, True)], 'model: lock changes'
     assert checker.points[1:] == times, 'model: time base'
     print('\n'.join(table))
     print('%d reads, %d accepted, %d missing, %d doubled' % (

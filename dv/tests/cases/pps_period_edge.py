@@ -13,7 +13,8 @@ PPS_READ = 300
 # apart. The write lands on grid edge k ('on', the edge in its access cycle),
 # half a period after edge k-1 ('mid', with an edge there too) or one cycle
 # before edge k ('before', the edge in the cycle after the access). A new grid
-# starts at the write.
+# starts at the write, and after a 'before' step its first point is the edge
+# after the access, which is played once.
 STEPS = (
     ('on', 3, OLD),
     ('on', 3, OLD),
@@ -35,7 +36,8 @@ def plan():
     """Edges, period writes and the Checker's verdicts for the steps. After a
     write the checker is unlocked, the first edge from the cycle after the
     access on is the reference, and the third edge is the first accepted. The
-    edge in the access cycle is ignored."""
+    edge in the access cycle is ignored. STATUS.PPS_LOCKED reads 1 from the
+    cycle after the locking edge and 0 from the cycle after a write access."""
     base, period, base_is_edge = FIRST_EDGE, OLD, True
     locked = False
     edges, writes, accepted, locks, table = [], [], [], [], []
@@ -49,7 +51,7 @@ def plan():
             if k >= first_accepted:
                 accepted.append(grid[k])
                 if not locked:
-                    locks.append((grid[k], True))
+                    locks.append((grid[k] + 1, True))
                     locked = True
         reads += grid[:index]
         if place == 'tail':
@@ -61,7 +63,8 @@ def plan():
             access = edge = grid[index - 1] + period // 2
         else:
             access, edge = grid[index] - 1, grid[index]
-        edges.append(edge)
+        if edge == access:
+            edges.append(edge)  # an edge after the access opens the next grid
         writes.append((access, value))
         if locked:
             locks.append((access + 1, False))
@@ -98,6 +101,7 @@ def scenario(p):
     p.write(140, 'IRQ_ENABLE', 0x70)
 
     edges, writes, accepted, locks, reads, table = plan()
+    assert len(set(edges)) == len(edges), 'an edge is played twice'
 
     # WRITES AND READS
     # The run starts after the first lock, so the headers carry the time base

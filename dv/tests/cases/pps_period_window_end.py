@@ -13,6 +13,9 @@ PPS_READ = 300
 # low, so a window ends with no edge at reference + P + T. PPS_PERIOD is
 # written with its access cycle that end plus the offset. A locked checker has
 # taken four edges, an unlocked one only its reference or one good edge after it.
+# The unlocked steps cannot show where an unlocked reference ends, because the
+# write clears the reference from cycle a+1 in any case. They check only that
+# no missing edge is counted and that the checker locks again afterwards.
 STEPS = (
     ('locked', 0),
     ('reference', 0),
@@ -27,13 +30,18 @@ STEPS = (
 EDGES = {'locked': 4, 'reference': 1, 'one good': 2}
 TAIL_EDGES = 8
 
+# STATUS reads around each locking edge, by access cycle less the edge cycle.
+# Back-to-back reads are two cycles apart, so the locks take turns.
+LOCK_READS = ((-1, 1), (0,))
+
 
 def plan():
     """Edges, period writes and the Checker's verdicts for the steps. After a
     write the first edge is the reference and the third is the first accepted.
     A window that ends in the access cycle decides nothing, one that ends in
     the cycle before counts a missing edge only while locked, and one that ends
-    after it meets an unlocked checker."""
+    after it meets an unlocked checker. STATUS.PPS_LOCKED reads 1 from the
+    cycle after the locking edge and 0 from the cycle after a write access."""
     base = FIRST_EDGE
     edges, writes, accepted, missing, locks, table = [], [], [], [], [], []
     for state, offset in STEPS + (('tail', None),):
@@ -42,7 +50,7 @@ def plan():
         edges += grid
         accepted += grid[2:]
         if count > 2:
-            locks.append((grid[2], True))
+            locks.append((grid[2] + 1, True))
         if state == 'tail':
             break
 
@@ -81,15 +89,17 @@ def scenario(p):
     # write, so a read after the write shows whether the window end raised
     # PPS_MISSING. STATUS is read two cycles before and two cycles after each
     # write access, which is as close as back-to-back APB transfers allow, and
-    # in the cycle after each locking edge.
+    # in the cycles of LOCK_READS around each locking edge.
+    locking = [cycle - 1 for cycle, locked in locks if locked]
+    lock_reads = [(edge, offset) for number, edge in enumerate(locking)
+                  for offset in LOCK_READS[number % len(LOCK_READS)]]
     p.start(accepted[0] + 700)
     for access, _, _ in writes:
         p.read(access - 3, 'STATUS')
         p.write(access - 1, 'PPS_PERIOD', PERIOD)
         p.read(access + 1, 'STATUS')
-    for cycle, locked in locks:
-        if locked:
-            p.read(cycle, 'STATUS')
+    for edge, offset in lock_reads:
+        p.read(edge + offset - 1, 'STATUS')
     for cycle in edges + [access for access, _, _ in writes]:
         p.read(cycle + IRQ_CLEAR, 'IRQ_STATUS')
         p.write(cycle + IRQ_CLEAR, 'IRQ_STATUS', 0x70)
@@ -112,8 +122,8 @@ def scenario(p):
              if entry[1] == 'R' and entry[2] == regs.REGISTERS['STATUS']]
     for access, _, _ in writes:
         assert access - 2 in reads and access + 2 in reads, 'STATUS reads around %d' % access
-    for cycle, locked in locks:
-        assert not locked or cycle + 1 in reads, 'STATUS read after the lock at %d' % cycle
+    for edge, offset in lock_reads:
+        assert edge + offset in reads, 'STATUS read at %+d of the lock at %d' % (offset, edge)
     checker = control.build_checker(scheduled, sorted(edge - 1 for edge in edges), [], end)
     assert [cycle for cycle, _ in checker.accepted] == accepted, 'model: accepted edges'
     assert checker.missing == missing, 'model: missing edges'
@@ -123,6 +133,10 @@ def scenario(p):
         assert checker.locked_at(access - 2) == (state == 'locked'), 'model: lock before write'
         assert not checker.locked_at(access + 2), 'model: lock after write'
     print('\n'.join(table))
+    for edge, offset in lock_reads:
+        assert checker.locked_at(edge + offset) == (offset > 0), 'model: lock at %d' % edge
+    print('STATUS reads around locking edges: %s' % ', '.join(
+        '%d%+d' % (edge, offset) for edge, offset in lock_reads))
     print('%d period writes, %d edges, %d accepted, %d missing' % (
         len(writes), len(edges), len(accepted), len(missing)))
     return p.build()
