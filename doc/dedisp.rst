@@ -1102,9 +1102,10 @@ N_DM up to 112 puts the last beat of a value-store word (channel 24 of word
 filterbank check there (RATE at N_DM up to 64 only), 78 runs in all, half of
 them ended by a broken frame one to four cycles after that beat. Nine more
 runs with N_DM from 128 to 256 move the verdict over the later beats of the
-record. The case fails unless at least 70 refused runs have a word's last
-beat in the verdict cycle and at least eight have it elsewhere among the
-beats. With the fix undone on a copy of the RTL it fails on
+record, after the beat of channel 24 and on no word's last beat. The case
+fails if any of the 78 runs is not refused with a word's last beat in its
+verdict cycle, or if any of the nine has its verdict outside those later
+beats of record 0. With the fix undone on a copy of the RTL it fails on
 ``a_no_request_unsearched`` in the cycle after the first such verdict, and
 with that assertion removed as well, the testbench reports a request after a
 refusal.

@@ -410,6 +410,10 @@ def case_deadline(case):
     final_run(case, set64, **R64)
 
 
+AIM_WORD_END = 'word_end'          # verdict on the beat that completes word 0
+AIM_LATER_BEATS = 'later_beats'    # verdict among the later beats of record 0
+
+
 def case_refusal_store(case):
     """Refused runs whose verdicts fall among the beats of record 0. At
     LOG2_POINTS 12 with C = 16 and S = 1 the beat with channel 24, which
@@ -447,16 +451,19 @@ def case_refusal_store(case):
                 if reason_of(curve_set, fields) != reason:
                     continue
                 # a STOP after record 2, and a broken frame one to four cycles after the beat
-                case.add(curve_set, end_offset=3 * case.frame, records=4, **fields)
-                case.add(curve_set, end_kind=END_BROKEN,
-                         end_offset=word_end + 1 + case.random.randint(0, 3), records=1,
-                         gap=BROKEN_GAP + case.random.randint(0, 6), **fields)
+                run = case.add(curve_set, end_offset=3 * case.frame, records=4, **fields)
+                run['verdict_aim'] = AIM_WORD_END
+                run = case.add(curve_set, end_kind=END_BROKEN,
+                               end_offset=word_end + 1 + case.random.randint(0, 3), records=1,
+                               gap=BROKEN_GAP + case.random.randint(0, 6), **fields)
+                run['verdict_aim'] = AIM_WORD_END
                 break
     for groups in range(8, 17):
         fields = dict(base, search_groups=groups, curve_count=channels + 1)
         if reason_of(monotonic, fields) != search.CHANNELS:
             raise ValueError('sweep run with %d groups is not refused' % groups)
-        case.add(monotonic, end_offset=3 * case.frame, records=4, **fields)
+        run = case.add(monotonic, end_offset=3 * case.frame, records=4, **fields)
+        run['verdict_aim'] = AIM_LATER_BEATS
     final_run(case, monotonic)
 
 
@@ -852,10 +859,10 @@ def require_long_run(checker):
     need(checker, len(late), 2, 'pushes of time samples past 65,536')
 
 
-def value_beats(checker, index):
+def value_beats(checker, index, records=None):
     """Cycles of the value beats of run index as the bench schedules them, each
     with whether it carries the last channel of a value-store word (channel
-    25m + 24 or V - 1)."""
+    25m + 24 or V - 1). With records given, only the beats of the first ones."""
     run = checker.plan['runs'][index]
     c, span = run['fb']['c'], run['fb']['S'] * checker.frame
     channels = (checker.points // 2) >> c
@@ -864,7 +871,7 @@ def value_beats(checker, index):
     end, reset = checker.dump.ends[index]
     cut = end if end >= 0 else reset
     beats = {}
-    for t in range(run['records']):
+    for t in range(run['records'] if records is None else records):
         close = restart + (t + 1) * span - 1
         for pair in range(pairs):
             if close - checker.frame + step * (pair + 1) >= cut:
@@ -878,22 +885,40 @@ def value_beats(checker, index):
 
 def require_refusal_store(checker):
     reason = reasons(checker)
-    on_word_end = 0
-    among_beats = 0
-    for index, verdict in checker.verdicts.items():
-        if reason.get(index) in (None, search.ADMITTED):
+    reached = {AIM_WORD_END: 0, AIM_LATER_BEATS: 0}
+    for index, run in enumerate(checker.plan['runs']):
+        aim = run.get('verdict_aim')
+        if aim is None:
             continue
-        beats = value_beats(checker, index)
-        if beats.get(verdict):
-            on_word_end += 1
-        elif beats and min(beats) < verdict < max(beats):
-            among_beats += 1
-    need(checker, on_word_end, 70,
+        verdict = checker.verdicts.get(index)
+        if reason.get(index) in (None, search.ADMITTED) or verdict is None:
+            checker.fail('run %d is not refused with a verdict' % index)
+            continue
+        offset = verdict - checker.dump.starts[index]
+
+        # verdict against the aimed beats
+        if aim == AIM_WORD_END:
+            if value_beats(checker, index).get(verdict):
+                reached[aim] += 1
+            else:
+                checker.fail("refused run %d has its verdict in E_r + %d, off a value-store "
+                             "word's last beat" % (index, offset))
+            continue
+        beats = value_beats(checker, index, records=1)
+        word_ends = [cycle for cycle, last in beats.items() if last]
+        if word_ends and min(word_ends) < verdict < max(beats) and not beats.get(verdict):
+            reached[aim] += 1
+        else:
+            checker.fail("refused run %d has its verdict in E_r + %d, outside the later beats "
+                         "of record 0 or on a word's last beat" % (index, offset))
+
+    need(checker, reached[AIM_WORD_END], 78,
          "refused run with a value-store word's last beat in its verdict cycle")
-    need(checker, among_beats, 8,
-         "refused run with its verdict among the beats, off a word's last beat")
+    need(checker, reached[AIM_LATER_BEATS], 9,
+         "refused run with its verdict among the later beats of record 0, off a word's last beat")
     checker.notes.append('%d refused runs with a word\'s last beat in the verdict cycle, %d with the '
-                         'verdict among the beats elsewhere' % (on_word_end, among_beats))
+                         'verdict among the later beats of record 0 elsewhere'
+                         % (reached[AIM_WORD_END], reached[AIM_LATER_BEATS]))
 
 
 REQUIREMENTS = {
