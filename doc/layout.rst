@@ -476,9 +476,9 @@ Composed port budgets
 ---------------------
 
 The pieces below were laid out again with the port budgets that compose
-(minimum input delay 0, minimum output delay -26 ps), 29 of the 47, on the
+(minimum input delay 0, minimum output delay -26 ps), 35 of the 47, on the
 RTL and constraint file of this tree, ``kfs_ctrl`` with the repaired PPS
-checker. The other 18 have not yet been laid out with them. Their rows, under
+checker. The other 12 have not yet been laid out with them. Their rows, under
 Earlier port budgets, come from the earlier budgets of +130 ps minimum on
 inputs and outputs, which do not compose. Those budgets left 260 ps of every
 link's hold check to neither side, so those rows do not show that hold is met
@@ -487,7 +487,7 @@ final database, slack is in picoseconds, and wall time is the flow alone,
 without the check. The repair target column gives the hold margin that the
 run's repair used. Rows with 0 began before every piece was given 10 ps and
 ran with the flow's default, so ``make pnr`` on this tree repairs those
-pieces to 10 ps instead. These 29 rows ran with two or three threads each,
+pieces to 10 ps instead. These 35 rows ran with two or three threads each,
 beside up to four other layouts and the simulations of this tree.
 
 .. list-table::
@@ -764,6 +764,60 @@ beside up to four other layouts and the simulations of this tree.
      - 10
      - 2,461
      - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101``
+     - 16,096, 16,684
+     - 634.1
+     - 1,281.7
+     - 28.2
+     - 11.7
+     - 10
+     - 4,475
+     - pass
+   * - ``kfs_sk_schedule:10``
+     - 11,173, 11,404
+     - 408.4
+     - 1,143.9
+     - 27.0
+     - 8.7
+     - 10
+     - 3,744
+     - pass
+   * - ``kfs_twiddle:10``
+     - 8,555, 8,608
+     - 1,005.5
+     - 1,682.8
+     - 25.8
+     - 13.0
+     - 10
+     - 1,845
+     - pass
+   * - ``kfs_fft_frame:10``
+     - 5,985, 7,307
+     - 760.6
+     - 913.7
+     - 23.0
+     - 9.1
+     - 10
+     - 1,913
+     - pass
+   * - ``kfs_dedisp_curve:14``
+     - 9,150, 9,308
+     - 765.2
+     - 963.5
+     - 21.3
+     - 2.0
+     - 10
+     - 2,220
+     - pass
+   * - ``kfs_dma_axi_write:10``
+     - 9,194, 9,370
+     - 579.4
+     - 832.4
+     - 34.6
+     - 14.7
+     - 10
+     - 2,378
+     - pass
 
 A pass in the check column means that ``syn/pnr_check.py`` passed, so the
 router reported no DRC violation and no net is left unrouted. The first
@@ -773,7 +827,7 @@ attempts of ``kfs_dedisp_select`` and ``kfs_fft_cross`` repaired hold to
 Earlier port budgets
 --------------------
 
-These 18 pieces are signed off only with the earlier port budgets, the
+These 12 pieces are signed off only with the earlier port budgets, the
 constraint file before commit ``891d86e`` (``git show
 891d86e^:syn/constraint.sdc``), whose minimum input and output delays were
 both +130.2 ps (5% of the cycle). Each row is one run of ``syn/pnr.sh`` with
@@ -827,16 +881,6 @@ others, with up to five pieces side by side.
      - 0
      - 3,404
      - pass, second attempt
-   * - ``kfs_fft_frame:10``
-     - 5,985, 6,135
-     - 0
-     - 813.9
-     - 937.6
-     - 79.1
-     - 36.0
-     - 0
-     - 2,973
-     - pass
    * - ``kfs_fft_sdf_stage:10:STAGE=0,LATENCY=0``
      - 31,586, 33,358
      - 0
@@ -856,26 +900,6 @@ others, with up to five pieces side by side.
      - 19.4
      - 0
      - 4,448
-     - pass
-   * - ``kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101``
-     - 16,096, 16,606
-     - 0
-     - 635.8
-     - 1,284.3
-     - 49.4
-     - 21.2
-     - 0
-     - 5,585
-     - pass
-   * - ``kfs_twiddle:10``
-     - 8,555, 8,601
-     - 0
-     - 1,008.1
-     - 1,695.5
-     - 67.3
-     - 33.5
-     - 0
-     - 1,693
      - pass
    * - ``kfs_separate_half:13:HALF=0``
      - 27,045, 33,532
@@ -907,16 +931,6 @@ others, with up to five pieces side by side.
      - 0
      - 5,024
      - pass, second attempt
-   * - ``kfs_sk_schedule:10``
-     - 11,177, 11,373
-     - 0
-     - 492.7
-     - 1,164.3
-     - 77.9
-     - 33.4
-     - 0
-     - 4,892
-     - pass
    * - ``kfs_integrator:10``
      - 29,909, 33,479
      - 0
@@ -957,26 +971,6 @@ others, with up to five pieces side by side.
      - 0
      - 1,743
      - pass, second attempt
-   * - ``kfs_dma_axi_write:10``
-     - 9,194, 9,366
-     - 0
-     - 582.3
-     - 832.4
-     - 62.8
-     - 28.7
-     - 0
-     - 3,795
-     - pass
-   * - ``kfs_dedisp_curve:14``
-     - 9,150, 9,293
-     - 0
-     - 764.7
-     - 962.8
-     - 65.2
-     - 1.2
-     - 0
-     - 306
-     - pass
    * - ``kfs_dedisp_walk_frame:10``
      - 26,380, 26,655
      - 0
@@ -1053,10 +1047,28 @@ which have fewer than 22,000 cells.
    * - ``kfs_ctrl:10``
      - 5.7
      - 2 or 3
-   * - ``kfs_fft_sdf_stage`` ``STAGE=2`` to ``6``
+   * - ``kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101``
+     - 6.6
+     - 2
+   * - ``kfs_fft_sdf_stage`` ``STAGE=3`` to ``6``
      - 3.6 to 5.4
      - 2
-   * - ``kfs_dedisp_curve:14``, ``kfs_dedisp_walk_lane:10``,
+   * - ``kfs_sk_schedule:10``
+     - 3.9
+     - 2
+   * - ``kfs_dma_axi_write:10``
+     - 3.4
+     - 2
+   * - ``kfs_dedisp_curve:14``
+     - 3.3
+     - 2
+   * - ``kfs_twiddle:10``
+     - 2.9
+     - 2
+   * - ``kfs_fft_frame:10``
+     - 2.5
+     - 2
+   * - ``kfs_dedisp_walk_lane:10``,
        ``kfs_dedisp_port:10``, ``kfs_dedisp_queue:10``, ``kfs_dedisp_run:10``
      - 3.0 or less
      - 2 or 3
@@ -1093,14 +1105,10 @@ change.
 Not done
 --------
 
-- 18 of the 47 pieces have not been laid out with the composed port
-  budgets: ``kfs_ingress``, ``kfs_pfb_memory``, ``kfs_fft_frame``, lane
-  stages 0 to 2, ``kfs_twiddle``, both halves of the reorder buffer,
-  ``kfs_sk_control``, ``kfs_sk_schedule``, ``kfs_integrator``,
-  ``kfs_filterbank``, both DMA rings, ``kfs_dma_axi_write``,
-  ``kfs_dedisp_curve`` and ``kfs_dedisp_walk_frame``. Lane stage 1,
-  ``kfs_dma_axi_write``, ``kfs_fft_frame`` and ``kfs_twiddle`` were started
-  with them and stopped for memory before any sign-off figure.
+- 12 of the 47 pieces have not been laid out with the composed port
+  budgets: ``kfs_ingress``, ``kfs_pfb_memory``, lane stages 0 and 1, both
+  halves of the reorder buffer, ``kfs_sk_control``, ``kfs_integrator``,
+  ``kfs_filterbank``, both DMA rings and ``kfs_dedisp_walk_frame``.
 - Both DMA ring pieces have not been laid out on the RTL with the ring
   geometry repair.
 - The 13 rows under Composed port budgets with a repair target of 0 have not

@@ -186,7 +186,7 @@ dedispersed series.
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 3,350 s in CI for an earlier tree, without `link_hold`, `ring_geometry_early` and `pps_tolerance_sweep`. The last `.ci/run` here, on a clean clone of this tree with CI=true and an empty HOME, beside one layout run, took 3,790 s (lint 53 s, elab 95 s, coverage 2,418 s, mutants 1,221 s, formal beside them) and failed only in the coverage step, which required coverage data from `link_hold`; with that fixed, the report step run again on the same data passed (Known issues) | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 29 of 47 pieces are laid out again and pass, among them `kfs_ctrl` on the repaired PPS checker (17,424 cells, setup +438.2/+761.1 ps, hold +19.0/+6.5 ps at WC/BC), the cross-lane stage on its second attempt (20,745 cells, hold +28.5/+11.2 ps), lane stages 3 to 6, `kfs_fft_cmul`, the rotator and index pieces, `kfs_pfb_lane`, `kfs_stokes_channel`, `kfs_stokes_frame`, `kfs_sk_channel`, `kfs_sk_eval`, `kfs_separate_frame`, `kfs_separate_pair`, `kfs_rst_sync` and six search pieces. Thirteen of them repaired hold to the flow's 0 ps, before every piece was given 10 ps. The other 18 pieces, both DMA rings among them, passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Layout note, Composed port budgets) | `make pnr` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 35 of 47 pieces are laid out again and pass, among them `kfs_ctrl` on the repaired PPS checker (17,424 cells, setup +438.2/+761.1 ps, hold +19.0/+6.5 ps at WC/BC), the cross-lane stage on its second attempt (20,745 cells, hold +28.5/+11.2 ps), lane stages 2 to 6, `kfs_fft_frame`, `kfs_fft_cmul`, `kfs_twiddle`, the rotator and index pieces, `kfs_pfb_lane`, `kfs_stokes_channel`, `kfs_stokes_frame`, `kfs_sk_channel`, `kfs_sk_eval`, `kfs_sk_schedule`, `kfs_dma_axi_write`, `kfs_separate_frame`, `kfs_separate_pair`, `kfs_rst_sync` and all eight search pieces but `kfs_dedisp_walk_frame`. Thirteen of them repaired hold to the flow's 0 ps, before every piece was given 10 ps. The other 12 pieces (`kfs_ingress`, `kfs_integrator`, `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1, both halves of the reorder buffer, both DMA rings, whose RTL changed with the ring geometry repair, and `kfs_dedisp_walk_frame`) passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Layout note, Composed port budgets) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
@@ -283,17 +283,16 @@ search.
   detailed routing either. Its halves are laid out with one macro per bank,
   which the full-size design also has. The low half passed on its second
   attempt, after its hold repair target was raised to 30 ps.
-- Layout with the port budgets that compose is not complete: 18 of the 47
+- Layout with the port budgets that compose is not complete: 12 of the 47
   pieces have not been laid out with them (`kfs_ingress`, `kfs_integrator`,
-  `kfs_filterbank`, both halves of the reorder buffer, lane stages 0 to 2,
-  `kfs_twiddle`, `kfs_fft_frame`, both DMA rings, whose RTL changed with the
-  ring geometry repair, `kfs_dma_axi_write`, `kfs_pfb_memory`,
-  `kfs_sk_control`, `kfs_sk_schedule`, `kfs_dedisp_curve` and
-  `kfs_dedisp_walk_frame`), and their sign-off figures come from the earlier
-  budgets, which left 260 ps of every link's hold check to neither side.
-  The largest of them need 10 to 21 GB each in routing, and ring 0 and the
-  reorder halves must run alone on this machine. The 26 ps skew budget
-  between pieces is not measured, because the top level is not laid out.
+  `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1,
+  both halves of the reorder buffer, both DMA rings, whose RTL changed with
+  the ring geometry repair, and `kfs_dedisp_walk_frame`), and their sign-off
+  figures come from the earlier budgets, which left 260 ps of every link's
+  hold check to neither side. They need 10 to 21 GB each in routing, and
+  ring 0 and the reorder halves must run alone on this machine. The 26 ps
+  skew budget between pieces is not measured, because the top level is not
+  laid out.
 - The check of paths between units ran on five units timed on this tree and
   bounds for the other six, whose rows come from earlier commits with the
   same logic (Timing note, Results). `make timing` has not run over every
