@@ -42,16 +42,22 @@ for corner in BC WC; do
   done
   export KFS_LINK_LIBS="$libs"
   run_sta send "${corner}_send"
+  period="$(awk '$1 == "clk_period" {print $2}' "$work/${corner}_send.log")"
+  if ! [[ $period =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
+    echo "link_hold: no clock clk in $sdc, so the period is unknown (see $work/${corner}_send.log)" >&2
+    exit 2
+  fi
   run_sta receive "${corner}_receive"
   references="$(awk '$1 == "reference" {print $2}' "$work/${corner}_send.log" "$work/${corner}_receive.log")"
-  KFS_LINK_REFERENCES="$references" run_sta joined "${corner}_joined"
+  KFS_LINK_PERIOD="$period" KFS_LINK_REFERENCES="$references" run_sta joined "${corner}_joined"
 done
 
 # COMPOSITION
 # A link counts in a hold or removal check where both pieces meet it at their
 # ports alone and the skew is within the budget, the constraint file's
-# link_skew. Rows past the budget are shown but not checked, and recovery is
-# only shown, because the skew chains delay the receiver and favour it.
+# link_skew. Links that fail alone are listed by name. Rows past the budget are
+# shown but not checked, and recovery is only shown, because the skew chains
+# delay the receiver and favour it.
 cd "$work"
 awk -v sdc="$sdc" '
   function number(text) {
@@ -62,6 +68,9 @@ awk -v sdc="$sdc" '
   }
   $1 == "link_skew" {
     budget = $2
+  }
+  $1 == "clk_period" {
+    period = $2
   }
   FNR == 1 {
     split(FILENAME, name, /[_.]/)
@@ -88,15 +97,20 @@ awk -v sdc="$sdc" '
       print "link_hold: no link_skew in " sdc ", so the skew budget is unknown"
       exit 2
     }
-    printf "link_hold: skew budget %.2f ps, link_skew of %s\n", budget, sdc
+    printf "link_hold: period %.2f ps and skew budget %.2f ps, from %s\n", period, budget, sdc
     split("BC WC", corners, " ")
     for (c = 1; c <= 2; c++) {
       for (link = 0; link < links; link++) {
         count = split(checks_of(link), checks, " ")
         for (k = 1; k <= count; k++) {
           key = corners[c] SUBSEP checks[k]
-          if (!number(slack[key, "send", link]) || !number(slack[key, "receive", link])) {
+          send = slack[key, "send", link]
+          receive = slack[key, "receive", link]
+          if (!number(send) || !number(receive)) {
             unread = unread " " corners[c] "/" checks[k] "/" link
+          } else if (send < 0 || receive < 0) {
+            skipped = skipped sprintf("link_hold: %s %s %s fails alone, send %.2f, receive %.2f, so it is not joined\n",
+              corners[c], checks[k], label[link], send, receive)
           }
           for (row = 0; row < chains; row++) {
             if (!number(joined[key, row, link]) || !number(skew[corners[c], row])) {
@@ -111,6 +125,7 @@ awk -v sdc="$sdc" '
         " (logs in build/link_hold)"
       exit 2
     }
+    printf "%s", skipped
 
     printf "%-6s %-9s %-18s %8s %7s %8s %8s %8s  %s\n", "corner", "check", "skew chain", "skew", "links",
       "send", "receive", "joined", "worst link"

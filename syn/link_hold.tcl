@@ -180,6 +180,10 @@ if {$step ne "joined"} {
   if {[info exists link_skew]} {
     puts [format "link_skew %.2f" $link_skew]
   }
+  set clock [get_clocks -quiet clk]
+  if {[llength $clock] == 1} {
+    puts [format "clk_period %.2f" [get_property $clock period]]
+  }
   for {set link 0} {$link < [llength $links]} {incr link} {
     if {$step eq "send"} {
       set ends [list -to [get_ports link_$link]]
@@ -196,10 +200,10 @@ if {$step ne "joined"} {
   exit
 }
 
-# The joined design has the clock alone. Skew is taken between the reference
-# flops after the paths are found, because a pin arrival before the timing is
-# updated stops sta.
-create_clock -name clk -period 2604 [get_ports clk]
+# The joined design has the clock alone, with the period of the constraint
+# file. Skew is taken between the reference flops after the paths are found,
+# because a pin arrival before the timing is updated stops sta.
+create_clock -name clk -period $::env(KFS_LINK_PERIOD) [get_ports clk]
 set_propagated_clock [all_clocks]
 lassign $::env(KFS_LINK_REFERENCES) send_reference receive_reference
 for {set index 0} {$index < [llength $skew_chains]} {incr index} {
