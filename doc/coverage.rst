@@ -72,28 +72,28 @@ top-level testbench is built with Verilator ``-j`` at half the cores
 (``KFS_TB_JOBS``). Unit test builds and the four mutant workers keep ``-j 2``.
 The time limits of the suite and of the formal jobs only catch a hang.
 
-The last run of ``.ci/run`` was on a clean clone of this tree with CI=true
-and an empty HOME, beside one layout run. It took 3,790 s.
+The last run of ``.ci/run`` was on a clean clone of commit 87c1f06 with
+CI=true and an empty HOME, beside layout runs that held the load average
+near 30 on eight cores. It took 4,436 s.
 
 ========  =================  ====================================================
 Step      Wall time          Result
 ========  =================  ====================================================
-lint      53 s               pass
-elab      95 s               pass
-coverage  2,418 s            21 of 21 tests pass, the top-level suite 107 of 107
-                             runs, and the step fails (below)
-mutants   1,221 s            pass
+lint      57 s               pass
+elab      96 s               pass
+coverage  2,713 s            20 of 21 tests pass, the top-level suite 110 of 110
+                             runs; ``fft_unit`` fails at its time limit (below)
+mutants   1,567 s            47 of 48 caught, row 22 proved equivalent
 formal    beside the others  36 of 36 tasks pass
 ========  =================  ====================================================
 
-The coverage step failed because it asked coverage data of ``link_hold``,
-which builds no RTL. The script now asks it only of the shell scripts under
-``dv/``, and its report step, run again on the same data, passes.
-
-We have not run ``.ci/run`` whole since that change. Beside a layout run it
-missed the aim of half an hour, and no run of this tree was made on an
-otherwise idle machine. The time of each test, CPU time and peak memory are
-not given for this tree.
+``fft_unit`` builds its testbench with coverage at three sizes, and on that
+load it passed sizes 10 and 11 and was stopped at its 900 s limit in the
+third build. Its limit is now 1,800 s. It ran again alone afterwards with
+``COVERAGE_DIR`` set, as ``make coverage`` runs it, and passed in 240 s. The
+longest tests of that run were ``top_level`` (2,027 s), ``ram_unit``
+(1,849 s) and ``ctrl_unit`` (1,213 s). The run missed the aim of half an
+hour, and no run of this tree was made on an otherwise idle machine.
 
 Exclusions
 ----------
@@ -138,17 +138,17 @@ past the table at power-up.
 Results
 -------
 
-The last ``.ci/run`` gives 99.1% of lines and 98.2% of branches in all. The
-figures per unit below, and their totals, are from an earlier run with 20
-tests and 100 top-level runs.
+The figures below are from the last ``.ci/run``, in which ``fft_unit``
+stopped at its time limit after its sizes 10 and 11 had written their data
+(see Run time in CI).
 
 ==========  ==================  ==================
 Unit        Lines               Branches
 ==========  ==================  ==================
 common      64/66 (97.0%)       16/18 (88.9%)
-ctrl        598/604 (99.0%)     268/271 (98.9%)
+ctrl        602/606 (99.3%)     271/273 (99.3%)
 dedisp      1302/1320 (98.6%)   406/417 (97.4%)
-dma         614/618 (99.4%)     278/283 (98.2%)
+dma         618/622 (99.4%)     280/285 (98.2%)
 fft         332/336 (98.8%)     106/106 (100.0%)
 filterbank  417/417 (100.0%)    128/129 (99.2%)
 ingress     640/649 (98.6%)     372/384 (96.9%)
@@ -157,13 +157,13 @@ pfb         154/154 (100.0%)    36/36 (100.0%)
 separate    161/161 (100.0%)    51/51 (100.0%)
 sk          330/330 (100.0%)    94/94 (100.0%)
 stokes      123/124 (99.2%)     33/34 (97.1%)
-**total**   4882/4926 (99.1%)   1824/1859 (98.1%)
+**total**   4890/4932 (99.1%)   1829/1863 (98.2%)
 ==========  ==================  ==================
 
 The twiddle tables are one constant per entry bit, so they hold few points.
 Without the two generated constant tables (``kfs_twiddle_table``,
-``kfs_ingress_sine_table``) the hand-written RTL reaches 4626/4657 lines
-(99.3%) and 1577/1603 branches (98.4%).
+``kfs_ingress_sine_table``) the hand-written RTL reaches 4634/4663 lines
+(99.4%) and 1582/1607 branches (98.4%).
 
 Both totals pass the 90% mark, and ``make coverage`` passes. One cover
 point is listed with its reason in ``dv/coverage/known_missed.txt``,

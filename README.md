@@ -179,21 +179,22 @@ dedispersed series.
 | Transient search, SRAM added | the total at or below 44,000,000 bits with the new arrays in the report | delay curve 65,536 bits (8 fakeram7_256x32) and candidate queue 8,192 bits (2 fakeregfile_64x64), total in the SRAM row | `make synth` |
 | Lint by Verilator `-Wall` and slang at 10 and 17, Verible formatting | clean, every waiver with a reason | pass | `make lint` |
 | Elaboration by Yosys at 10 and 17 | no latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Top-level runs, the 107 scenarios of the suite (92 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 107 of 107 on the suite without `pps_period_edge`, which was added after that run and passes on its own | `make coverage` |
-| Unit tests and the model's own tests, the other 20 entries of `dv/tests/suite.txt`, the constraint check `link_hold` among them | all pass | 20 of 20, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, 65,600 time samples, commits in the walking phase, walks at their deadline) | `make coverage` |
+| Top-level runs, the 109 scenarios of the suite (94 at 2^10, 14 search cases at 2^12, `search_heaviest_13` at 2^13) and the reset probe, each matched with the model record for record, pin by pin, cycle by cycle on the interrupt pin and counter by counter | all pass | 110 of 110 | `make coverage` |
+| Unit tests and the model's own tests, the other 20 entries of `dv/tests/suite.txt`, the constraint check `link_hold` among them | all pass | 19 of 20 in that run, `dedisp_run_unit` among them (run ends at every cycle of the admission and of a walk, reads in flight, old value beats, a close in E, a value-store word's last beat in a refused run's verdict cycle, 65,600 time samples, commits in the walking phase, walks at their deadline). `fft_unit` stopped at its then limit of 900 s on the loaded machine and passed alone afterwards with coverage (240 s, Coverage note, Run time in CI) | `make coverage` |
 | Stated targets in CI | measured by the tests | at reduced size only: no drop at full rate on the RTL at 2^10 (`full_rate`, 5 ring 0 and 398 ring 1 records), and on the model the -60 dB error at 2^10 and the X-only tone at 2^12 (`model_unit`) and the default shift schedule at 2^10 to 2^17 (`fft_unit`). The 2^17 rows above run outside CI | `make coverage` |
 | Line and branch coverage, the suite | 90% each, every exclusion with a reason, the test plan's cover points | 99.1% lines, 98.2% branches, cover points all hit but `filterbank_record_aborted` (Known issues), the run ends that only `dedisp_run_unit` reaches counted from its own cover module, 29 points excluded by 20 rules, each with its reason | `make coverage` |
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
-| Wall time of `make ci` | about half an hour | 3,350 s in CI for an earlier tree, without `link_hold`, `ring_geometry_early` and `pps_tolerance_sweep`. The last `.ci/run` here, on a clean clone of this tree with CI=true and an empty HOME, beside one layout run, took 3,790 s (lint 53 s, elab 95 s, coverage 2,418 s, mutants 1,221 s, formal beside them) and failed only in the coverage step, which required coverage data from `link_hold`; with that fixed, the report step run again on the same data passed (Known issues) | `make ci` |
+| Wall time of `make ci` | about half an hour | 3,599 s in CI on commit 3d23303. The last `.ci/run` here, on a clean clone of commit 87c1f06 with CI=true and an empty HOME, beside layout runs that held the load average near 30, took 4,436 s (lint 57 s, elab 96 s, coverage 2,713 s, mutants 1,567 s, formal beside them) and failed only on the time limit of `fft_unit` (Known issues) | `make ci` |
 | Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 35 of 47 pieces are laid out again and pass, among them `kfs_ctrl` on the repaired PPS checker (17,424 cells, setup +438.2/+761.1 ps, hold +19.0/+6.5 ps at WC/BC), the cross-lane stage on its second attempt (20,745 cells, hold +28.5/+11.2 ps), lane stages 2 to 6, `kfs_fft_frame`, `kfs_fft_cmul`, `kfs_twiddle`, the rotator and index pieces, `kfs_pfb_lane`, `kfs_stokes_channel`, `kfs_stokes_frame`, `kfs_sk_channel`, `kfs_sk_eval`, `kfs_sk_schedule`, `kfs_dma_axi_write`, `kfs_separate_frame`, `kfs_separate_pair`, `kfs_rst_sync` and all eight search pieces but `kfs_dedisp_walk_frame`. Thirteen of them repaired hold to the flow's 0 ps, before every piece was given 10 ps. The other 12 pieces (`kfs_ingress`, `kfs_integrator`, `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1, both halves of the reorder buffer, both DMA rings, whose RTL changed with the ring geometry repair, and `kfs_dedisp_walk_frame`) passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Layout note, Composed port budgets) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
-`make formal` or `make ci` come from the last `.ci/run` on a clean clone of
-this tree, before the last changes to the coverage script's list of tests
-that must write coverage data, to the testbench host's header check of a held
-record, and to the README and the notes. The dB and LSB figures of the FFT
+`make formal` or `make ci` come from the last `.ci/run`, on a clean clone of
+commit 87c1f06. After it came the `fft_unit` time limit, the clock period
+and the listing of skipped links in `link_hold`, which ran alone and passes,
+the failure of the link check on a unit without figures, and changes to the
+README and the notes. The dB and LSB figures of the FFT
 and twiddle unit tests are those given in their notes.
 
 The `make timing` rows of `kfs_ctrl`, `kfs_dma`, `kfs_ingress`,
@@ -271,12 +272,11 @@ search.
 
 ## Known issues
 
-- The last `.ci/run` on this machine failed its coverage step because the
-  constraint check `link_hold`, new in the suite, wrote no coverage data.
-  Every test passed in that run. The coverage script now asks data only of
-  the suite's scripts under `dv/`, and its report step, run again on the
-  same data, passes, but `.ci/run` has not run whole on this fix. Its wall
-  time is about an hour, against the aim of half an hour.
+- The last `.ci/run` here failed only because `fft_unit`, which builds its
+  coverage testbench at three sizes, passed its 900 s limit beside layout
+  runs. Its limit is now 1,800 s and it passed alone, but `.ci/run` has not
+  run whole with the new limit. Its wall time beside layouts was 4,436 s,
+  against the aim of half an hour.
 - Layout runs at reduced size, piece by piece (see Layout). `kfs_separate`
   at 13 (42,655 cells, 256 RAM macros) had no layout whole, and a half of its
   reorder buffer with 128 small macros did not fit this machine of 23 GB in
