@@ -91,7 +91,7 @@ formal    beside the others  36 of 36 tasks pass
 load it passed sizes 10 and 11 and was stopped at its 900 s limit in the
 third build. Its limit is now 1,800 s. It ran again alone afterwards with
 ``COVERAGE_DIR`` set, as ``make coverage`` runs it, and passed in 240 s. The
-longest tests of that run were ``top_level`` (2,027 s), ``ram_unit``
+longest tests of the ``.ci/run`` were ``top_level`` (2,027 s), ``ram_unit``
 (1,849 s) and ``ctrl_unit`` (1,213 s). The run missed the aim of half an
 hour, and no run of this tree was made on an otherwise idle machine.
 

@@ -1108,7 +1108,10 @@ Not done
 - 12 of the 47 pieces have not been laid out with the composed port
   budgets: ``kfs_ingress``, ``kfs_pfb_memory``, lane stages 0 and 1, both
   halves of the reorder buffer, ``kfs_sk_control``, ``kfs_integrator``,
-  ``kfs_filterbank``, both DMA rings and ``kfs_dedisp_walk_frame``.
+  ``kfs_filterbank``, both DMA rings and ``kfs_dedisp_walk_frame``. Ring 1,
+  lane stage 1 and ``kfs_dedisp_walk_frame`` were started with them and
+  stopped before any sign-off figure, to free memory for other runs or
+  because they could not end in the time available.
 - Both DMA ring pieces have not been laid out on the RTL with the ring
   geometry repair.
 - The 13 rows under Composed port budgets with a repair target of 0 have not
