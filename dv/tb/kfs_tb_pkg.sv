@@ -1561,10 +1561,6 @@ package kfs_tb_pkg;
   localparam logic [IRQ_BITS-1:0] IRQ_READ_MASK = (1 << IRQ_RING0) | (1 << (IRQ_RING0 + 1))
       | (1 << IRQ_COMMIT_DONE) | (1 << IRQ_AXI_ERROR) | (1 << IRQ_SEARCH_REFUSED)
       | (1 << IRQ_CANDIDATE);
-  localparam logic [15:0] ADDRESS_CONTROL = 16'h0008;
-  localparam logic [15:0] ADDRESS_STATUS = 16'h000C;
-  localparam logic [15:0] ADDRESS_CONFIG_COUNT = 16'h0018;
-  localparam logic [15:0] ADDRESS_PPS_PERIOD = 16'h0500;
   localparam int unsigned STATUS_COMMIT_PENDING = 5;
   localparam int unsigned STATUS_COMMIT_TAKEN = 7;
 
@@ -1986,7 +1982,7 @@ package kfs_tb_pkg;
       logic [IRQ_BITS-1:0] events = '0;
       logic [2:0] pps;
       bit period_write;
-      period_write = in.access && in.write && !in.error && in.address == ADDRESS_PPS_PERIOD;
+      period_write = in.access && in.write && !in.error && in.address == REG_PPS_PERIOD;
       pps = pps_events(now, in.pps, period_write);
       ring_requests(now, in);
       for (int r = 0; r < RINGS; r++) events[IRQ_RING0+r] = in.ring_irq[r] === 1'b1;
@@ -2050,10 +2046,10 @@ package kfs_tb_pkg;
     // taken commit as pending up to the completion cycle and clear after it.
     function void commit_reads_check(longint now, kfs_irq_inputs_t in);
       logic [2:0] commit_bits;
-      if (in.access && in.write && !in.error && in.address == ADDRESS_CONTROL && in.data[3])
+      if (in.access && in.write && !in.error && in.address == REG_CONTROL && in.data[3])
         commit_closed = 0;
       if (!in.access || in.write || in.error) return;
-      if (in.address == ADDRESS_CONFIG_COUNT) begin
+      if (in.address == REG_CONFIG_COUNT) begin
         commit_reads++;
         if (in.rdata !== {in.filterbank_count, in.ingress_count})
           fail($sformatf(
@@ -2064,7 +2060,7 @@ package kfs_tb_pkg;
                in.ingress_count
                ));
       end
-      if (in.address != ADDRESS_STATUS) return;
+      if (in.address != REG_STATUS) return;
       commit_bits = in.rdata[STATUS_COMMIT_TAKEN:STATUS_COMMIT_PENDING];
       if ((commit_open && now > commit_take) || (commit_closed && now == commit_done_at)) begin
         commit_reads++;

@@ -5,7 +5,12 @@ package kfs_tb_regs_pkg;
   // IDENTIFICATION
   localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4B46_0100;
+  localparam logic [APB_ADDR_W-1:0] REG_CONTROL = 16'h0008;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG_COUNT = 16'h0018;
+
+  // PPS
+  localparam logic [APB_ADDR_W-1:0] REG_PPS_PERIOD = 16'h0500;
 
   // RING REGISTERS
   localparam logic [APB_ADDR_W-1:0] RING_BLOCK_BASE = 16'h0300;
