@@ -4,9 +4,9 @@ Layout
 We lay out the design with the stock OpenROAD flow on ASAP7, one piece at a
 time, from one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). A piece is a unit or a submodule of a unit at a
-reduced ``LOG2_POINTS``. Routing 60,000 cells needs about 18 GB, so we keep
-a piece near 30,000 cells, and several pieces run side by side as memory
-allows. ``PNR_PIECES`` in the Makefile lists the 47 pieces.
+reduced ``LOG2_POINTS``. Detailed routing of the largest pieces takes up to
+21 GB (see Memory), so we keep a piece near 30,000 cells, and several pieces
+run side by side as memory allows. ``PNR_PIECES`` in the Makefile lists the 47 pieces.
 
 Pieces
 ------
@@ -29,7 +29,7 @@ value that ``kfs_fft`` gives its instance at 10. The four rotator frames
 differ only in it and are four pieces.
 
 We size the pieces from the flow's synthesis step (``KFS_PNR_TARGET=synth
-syn/pnr.sh <piece>``), which stops after synthesis and prints the cell count.
+syn/pnr.sh <module> <size> [NAME=VALUE ...]``), which stops after synthesis and prints the cell count.
 The counts below are standard cells after synthesis, before the buffers and
 tap cells of placement.
 
@@ -418,10 +418,10 @@ Running
 ``make pnr`` runs every piece of ``PNR_PIECES``, and a list on the command
 line picks some, for example::
 
-   make pnr PNR_PIECES="kfs_integrator:10 kfs_fft_sdf_stage:10:STAGE=1"
+   make pnr PNR_PIECES="kfs_integrator:10 kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65"
 
 Each piece has its own work area, ``build/pnr/<module>_<size>`` with the
-parameters appended (``kfs_fft_sdf_stage_10_STAGE1``). ``KFS_PNR_CORES`` sets
+parameters appended (``kfs_fft_sdf_stage_10_STAGE1_LATENCY65``). ``KFS_PNR_CORES`` sets
 the flow's threads, ``KFS_PNR_TIMEOUT`` its time limit (4 hours), and
 ``KFS_PNR_CHECK_ONLY=1`` repeats only the check on an earlier run.
 

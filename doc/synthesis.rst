@@ -138,14 +138,14 @@ unit holds every output until 26 ps after its own edge (minimum output delay
 flops of two units that the sender covers, and the tree that joins the units
 must keep them within it.
 
-====================================  ===========  ===========
-Constraint                            Maximum      Minimum
-====================================  ===========  ===========
-``clk`` period                        2,604 ps
-Input delay, every input but ``clk``  781 ps       0 ps
-Output delay, every output            781 ps       -26 ps
-Input delay, ``pps``                  1,302 ps     260 ps
-====================================  ===========  ===========
+================================================  ===========  ===========
+Constraint                                        Maximum      Minimum
+================================================  ===========  ===========
+``clk`` period                                    2,604 ps
+Input delay, every input but ``clk`` and ``pps``  781 ps       0 ps
+Output delay, every output                        781 ps       -26 ps
+Input delay, ``pps``                              1,302 ps     260 ps
+================================================  ===========  ===========
 
 PPS arrives retimed to ``clk`` by the board and is registered once without a
 synchronizer, so it is timed as a synchronous input. Its board path is longer

@@ -88,7 +88,7 @@ export PLACE_DENSITY ?= 0.55
 # the 19 ps that a flop-to-flop path keeps without repair, so shift registers
 # get no hold buffers from it.
 # The DMA ring pieces and the low half of the reorder buffer repair to 30 ps.
-# Their write-data registers feed RAM macros whose clock pins sit up to 20 ps
+# Their write-data registers feed RAM macros whose clock pins sit up to 23 ps
 # later on the tree, and the routed wires took up to 17 ps from those paths.
 ifeq ($(KFS_TOP),kfs_dma_ring)
 export HOLD_SLACK_MARGIN ?= 30

@@ -4,7 +4,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # MARGIN
 # Wire load is not modelled before placement, so a fifth of the period is
 # held back as setup uncertainty for wires and clock skew. A path that meets
-# this constraint has at most about 2,100 ps of cell delay.
+# this constraint has at most about 2,080 ps of cell delay.
 set_clock_uncertainty -setup [expr {0.20 * $clk_period}] [get_clocks clk]
 
 # PORT BUDGETS

@@ -233,14 +233,17 @@ is routed, the router reports no DRC violation, setup and hold slack are not
 negative at the slow (WC) and fast (BC) corners with extracted parasitics,
 and every port has its own minimum and maximum delay in the written SDC. A
 piece is a whole unit or a submodule with its parameters, at the smallest
-size that keeps it near 30,000 cells, because 60,000 cells need about 18 GB
-in routing. Most pieces are at `LOG2_POINTS`=10. `kfs_separate` and ring 0
-of `kfs_dma` are at 13, where their RAM banks are macros rather than flops.
+size that keeps it near 30,000 cells, because detailed routing of the
+largest pieces takes up to 21 GB of this machine's 23 GB (Layout note,
+Memory). Most pieces are at `LOG2_POINTS`=10. `kfs_separate` and ring 0
+of `kfs_dma` are at 13, where their RAM banks are macros rather than flops,
+and `kfs_dedisp_curve` is at 14, the smallest size at which its RAM is a
+macro.
 The reorder banks of `kfs_separate` take one macro each there (32 per half
 of the buffer), because a half with four small macros per bank needed more
 memory in detailed routing than this machine has (Layout note, Reorder
 buffer). At full size the shape of those banks does not change.
-Units that stay larger at 10 (the FFT, PFB, Stokes, SK and DMA) only connect
+Units that stay larger at 10 (the FFT, PFB, Stokes, SK, DMA and search) only connect
 submodules, and those are laid out one by one. Every flop of the design sits
 in some piece, the reset synchronizer of `kfs_top` included, and the only
 gates outside the pieces are two of `kfs_top` (the OR into `chain_busy` and
@@ -281,8 +284,9 @@ search.
   at 13 (42,655 cells, 256 RAM macros) had no layout whole, and a half of its
   reorder buffer with 128 small macros did not fit this machine of 23 GB in
   detailed routing either. Its halves are laid out with one macro per bank,
-  which the full-size design also has. The low half passed on its second
-  attempt, after its hold repair target was raised to 30 ps.
+  which the full-size design also has. With the earlier port budgets the
+  low half passed on its second attempt, after its hold repair target was
+  raised to 30 ps.
 - Layout with the port budgets that compose is not complete: 12 of the 47
   pieces have not been laid out with them (`kfs_ingress`, `kfs_integrator`,
   `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1,
