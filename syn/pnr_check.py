@@ -49,8 +49,9 @@ for fields in lines:
     items.setdefault(fields[0], []).append(fields[1:])
 if "done" not in items:
     failures.append("sign-off STA did not finish (see sta.log)")
-if items.get("parasitics", [[""]])[0][0] != "spef":
-    failures.append("no extracted parasitics")
+parasitics = {fields[0]: fields[1] for fields in items.get("parasitics", []) if len(fields) == 2}
+if parasitics != {"WC": "spef", "BC": "spef"}:
+    failures.append(f"extracted parasitics per corner: {parasitics or 'none'}")
 
 slacks = {}
 for kind in ("setup_ws", "hold_ws"):

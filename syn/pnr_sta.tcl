@@ -3,13 +3,16 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design [expr {[info exists ::env(KFS_STA_ODB)] ? $::env(KFS_STA_ODB) : "6_final.odb"}] [expr {[info exists ::env(KFS_STA_SDC)] ? $::env(KFS_STA_SDC) : "6_final.sdc"}]
 set_propagated_clock [all_clocks]
 
+# A read_spef without -corner annotates one corner only, and the other would
+# be timed without wires.
 set spef $::env(RESULTS_DIR)/6_final.spef
-if { [file exists $spef] } {
-  read_spef $spef
-  puts "KFS parasitics spef"
-} else {
-  estimate_parasitics -placement
-  puts "KFS parasitics placement"
+foreach name [sta::scenes] {
+  if { [file exists $spef] } {
+    read_spef -corner $name $spef
+    puts "KFS parasitics $name spef"
+  } else {
+    puts "KFS parasitics $name none"
+  }
 }
 
 # TIMING PER CORNER
