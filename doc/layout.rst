@@ -430,9 +430,16 @@ Sign-off check
 
 ``syn/pnr_check.py`` fails a piece unless the router reports no DRC
 violation, every signal net has wires, the setup and hold slack are not
-negative at the slow (WC) and fast (BC) corners with the extracted parasitics,
-and every port has its own minimum and maximum delay in the SDC the flow
-wrote. The timing is ``syn/pnr_sta.tcl`` in OpenROAD on the final database.
+negative at the slow (WC) and fast (BC) corners with the extracted parasitics
+read for each corner, and every port has its own minimum and maximum delay in
+the SDC the flow wrote. The timing is ``syn/pnr_sta.tcl`` in OpenROAD on the
+final database.
+
+Before commit ``65f48a5`` the check read the parasitics once, without a
+corner, and that annotates the WC corner only, so BC was timed without the
+routed wires. Rows from that check say so in their check column. On the 13
+pieces checked both ways, the wires at BC took up to 30.1 ps from BC setup
+and added up to 3.8 ps to BC hold, and WC did not change.
 
 Port delays
 -----------
@@ -475,20 +482,18 @@ another constraint file to check.
 Composed port budgets
 ---------------------
 
-The pieces below were laid out again with the port budgets that compose
-(minimum input delay 0, minimum output delay -26 ps), 35 of the 47, on the
-RTL and constraint file of this tree, ``kfs_ctrl`` with the repaired PPS
-checker. The other 12 have not yet been laid out with them. Their rows, under
-Earlier port budgets, come from the earlier budgets of +130 ps minimum on
-inputs and outputs, which do not compose. Those budgets left 260 ps of every
-link's hold check to neither side, so those rows do not show that hold is met
-between pieces. Cells are standard cells after detailed placement and in the
+The pieces below were laid out with the port budgets that compose (minimum
+input delay 0, minimum output delay -26 ps), 38 of the 47, on the RTL and
+constraint file of this tree, ``kfs_ctrl`` with the repaired PPS checker and
+both DMA rings with the ring geometry repair. The other 9 are under Earlier
+port budgets. Cells are standard cells after detailed placement and in the
 final database, slack is in picoseconds, and wall time is the flow alone,
-without the check. The repair target column gives the hold margin that the
-run's repair used. Rows with 0 began before every piece was given 10 ps and
-ran with the flow's default, so ``make pnr`` on this tree repairs those
-pieces to 10 ps instead. These 35 rows ran with two or three threads each,
-beside up to four other layouts and the simulations of this tree.
+without the check. A run that was held before detailed routing until memory
+was free counts the time it was held. The repair target column gives the
+hold margin that the run's repair used. Rows with 0 began before every piece
+was given 10 ps and ran with the flow's default, so ``make pnr`` on this tree
+repairs those pieces to 10 ps instead. The runs had one to eight threads
+each, beside up to four other layouts and the simulations of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -504,76 +509,76 @@ beside up to four other layouts and the simulations of this tree.
      - Wall (s)
      - Check
    * - ``kfs_rst_sync:10``
-     - 29, 33
+     - 29, 34
      - 1,691.1
-     - 1,762.7
-     - 9.0
-     - 2.1
-     - 0
-     - 199
+     - 1,762.4
+     - 31.7
+     - 13.9
+     - 10
+     - 90
      - pass
    * - ``kfs_fft_lane_index:10``
-     - 493, 561
-     - 1,382.8
-     - 1,627.0
-     - 10.6
-     - 5.8
-     - 0
-     - 307
+     - 493, 599
+     - 1,381.8
+     - 1,613.3
+     - 21.1
+     - 10.3
+     - 10
+     - 201
      - pass
    * - ``kfs_fft_rotator_index:10:PAIR=0``
      - 87, 91
      - 1,602.8
-     - 1,721.0
+     - 1,716.9
      - 21.7
-     - 11.2
-     - 0
-     - 291
+     - 11.7
+     - 10
+     - 99
      - pass
    * - ``kfs_fft_rotator_index:10:PAIR=1``
      - 55, 59
      - 1,678.4
-     - 1,754.5
+     - 1,752.7
      - 27.9
-     - 14.0
-     - 0
-     - 376
+     - 14.9
+     - 10
+     - 101
      - pass
    * - ``kfs_fft_rotator_index:10:PAIR=2``
      - 29, 32
      - 1,695.7
-     - 1,764.7
+     - 1,764.6
      - 26.7
-     - 12.8
-     - 0
-     - 331
+     - 13.1
+     - 10
+     - 92
      - pass
    * - ``kfs_fft_rotator_frame:10:LATENCY=98``
-     - 284, 294
+     - 284, 314
      - 889.1
-     - 973.8
-     - 11.8
-     - 5.6
-     - 0
-     - 228
+     - 972.3
+     - 16.8
+     - 10.3
+     - 10
+     - 124
      - pass
    * - ``kfs_fft_rotator_frame:10:LATENCY=127``
-     - 282, 292
-     - 889.3
-     - 973.6
-     - 11.9
-     - 5.2
-     - 0
-     - 283
+     - 282, 310
+     - 889.4
+     - 972.4
+     - 17.9
+     - 9.8
+     - 10
+     - 202
      - pass
    * - ``kfs_fft_rotator_frame:10:LATENCY=138``
-     - 282, 290
+     - 282, 312
      - 890.3
-     - 974.0
-     - 11.1
-     - 5.7
-     - 0
-     - 406
+     - 972.8
+     - 25.6
+     - 11.2
+     - 10
+     - 140
      - pass
    * - ``kfs_fft_rotator_frame:10:LATENCY=143``
      - 282, 305
@@ -583,7 +588,7 @@ beside up to four other layouts and the simulations of this tree.
      - 7.9
      - 10
      - 401
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=4,LATENCY=130``
      - 11,962, 12,141
      - 740.0
@@ -592,7 +597,7 @@ beside up to four other layouts and the simulations of this tree.
      - 4.1
      - 0
      - 3,580
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=5,LATENCY=135``
      - 13,018, 13,171
      - 592.6
@@ -601,7 +606,7 @@ beside up to four other layouts and the simulations of this tree.
      - 8.7
      - 10
      - 2,541
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=6,LATENCY=141``
      - 10,884, 10,976
      - 837.0
@@ -610,7 +615,7 @@ beside up to four other layouts and the simulations of this tree.
      - 2.5
      - 0
      - 3,357
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_cross:10:LATENCY=146``
      - 20,490, 20,745
      - 383.9
@@ -619,7 +624,7 @@ beside up to four other layouts and the simulations of this tree.
      - 11.2
      - 10
      - 5,479
-     - pass, second attempt
+     - pass, second attempt, BC without wires
    * - ``kfs_stokes_channel:10``
      - 21,537, 21,755
      - 869.8
@@ -628,24 +633,24 @@ beside up to four other layouts and the simulations of this tree.
      - 6.3
      - 10
      - 2,894
-     - pass
+     - pass, BC without wires
    * - ``kfs_separate_frame:13``
-     - 2,085, 2,135
-     - 1,246.4
-     - 1,532.9
-     - 18.2
-     - 7.9
-     - 0
-     - 846
+     - 2,085, 2,136
+     - 1,247.2
+     - 1,503.0
+     - 28.5
+     - 12.4
+     - 10
+     - 412
      - pass
    * - ``kfs_dedisp_run:10``
-     - 1,365, 1,417
+     - 1,365, 1,423
      - 677.7
-     - 874.0
-     - 12.6
-     - 2.1
-     - 0
-     - 700
+     - 861.4
+     - 37.3
+     - 13.0
+     - 10
+     - 257
      - pass
    * - ``kfs_dedisp_walk_lane:10``
      - 2,635, 2,687
@@ -655,7 +660,7 @@ beside up to four other layouts and the simulations of this tree.
      - 14.5
      - 10
      - 1,226
-     - pass
+     - pass, BC without wires
    * - ``kfs_dedisp_select:10``
      - 14,919, 15,093
      - 660.0
@@ -664,15 +669,15 @@ beside up to four other layouts and the simulations of this tree.
      - 12.1
      - 10
      - 3,621
-     - pass, second attempt
+     - pass, second attempt, BC without wires
    * - ``kfs_ctrl:10``
-     - 17,159, 17,424
-     - 438.2
-     - 761.1
-     - 19.0
-     - 6.5
-     - 0
-     - 5,060
+     - 17,159, 17,441
+     - 436.2
+     - 748.3
+     - 25.4
+     - 9.7
+     - 10
+     - 2,235
      - pass
    * - ``kfs_separate_pair:13``
      - 4,652, 4,698
@@ -682,7 +687,7 @@ beside up to four other layouts and the simulations of this tree.
      - 13.6
      - 10
      - 1,177
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=3,LATENCY=118``
      - 15,329, 15,641
      - 512.9
@@ -691,7 +696,7 @@ beside up to four other layouts and the simulations of this tree.
      - 10.0
      - 10
      - 3,515
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_cmul:10``
      - 9,209, 9,340
      - 465.3
@@ -700,7 +705,7 @@ beside up to four other layouts and the simulations of this tree.
      - 11.5
      - 10
      - 1,757
-     - pass
+     - pass, BC without wires
    * - ``kfs_pfb_lane:10``
      - 10,070, 10,159
      - 720.8
@@ -709,7 +714,7 @@ beside up to four other layouts and the simulations of this tree.
      - 15.1
      - 10
      - 1,988
-     - pass
+     - pass, BC without wires
    * - ``kfs_stokes_frame:10``
      - 2,152, 2,551
      - 1,282.5
@@ -718,7 +723,7 @@ beside up to four other layouts and the simulations of this tree.
      - 7.1
      - 10
      - 914
-     - pass
+     - pass, BC without wires
    * - ``kfs_sk_channel:10``
      - 8,452, 8,860
      - 1,163.8
@@ -727,7 +732,7 @@ beside up to four other layouts and the simulations of this tree.
      - 4.2
      - 10
      - 2,401
-     - pass
+     - pass, BC without wires
    * - ``kfs_sk_eval:10``
      - 8,163, 8,246
      - 507.4
@@ -736,7 +741,7 @@ beside up to four other layouts and the simulations of this tree.
      - 16.4
      - 10
      - 1,782
-     - pass
+     - pass, BC without wires
    * - ``kfs_dedisp_port:10``
      - 7,533, 7,635
      - 440.4
@@ -745,7 +750,7 @@ beside up to four other layouts and the simulations of this tree.
      - 10.5
      - 10
      - 3,447
-     - pass
+     - pass, BC without wires
    * - ``kfs_dedisp_boxcar:10``
      - 24,333, 24,912
      - 413.6
@@ -754,7 +759,7 @@ beside up to four other layouts and the simulations of this tree.
      - 12.2
      - 10
      - 4,369
-     - pass
+     - pass, BC without wires
    * - ``kfs_dedisp_queue:10``
      - 5,203, 5,681
      - 809.6
@@ -763,7 +768,7 @@ beside up to four other layouts and the simulations of this tree.
      - 9.8
      - 10
      - 2,461
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101``
      - 16,096, 16,684
      - 634.1
@@ -772,7 +777,7 @@ beside up to four other layouts and the simulations of this tree.
      - 11.7
      - 10
      - 4,475
-     - pass
+     - pass, BC without wires
    * - ``kfs_sk_schedule:10``
      - 11,173, 11,404
      - 408.4
@@ -781,7 +786,7 @@ beside up to four other layouts and the simulations of this tree.
      - 8.7
      - 10
      - 3,744
-     - pass
+     - pass, BC without wires
    * - ``kfs_twiddle:10``
      - 8,555, 8,608
      - 1,005.5
@@ -790,7 +795,7 @@ beside up to four other layouts and the simulations of this tree.
      - 13.0
      - 10
      - 1,845
-     - pass
+     - pass, BC without wires
    * - ``kfs_fft_frame:10``
      - 5,985, 7,307
      - 760.6
@@ -799,7 +804,7 @@ beside up to four other layouts and the simulations of this tree.
      - 9.1
      - 10
      - 1,913
-     - pass
+     - pass, BC without wires
    * - ``kfs_dedisp_curve:14``
      - 9,150, 9,308
      - 765.2
@@ -808,7 +813,7 @@ beside up to four other layouts and the simulations of this tree.
      - 2.0
      - 10
      - 2,220
-     - pass
+     - pass, BC without wires
    * - ``kfs_dma_axi_write:10``
      - 9,194, 9,370
      - 579.4
@@ -817,35 +822,69 @@ beside up to four other layouts and the simulations of this tree.
      - 14.7
      - 10
      - 2,378
+     - pass, BC without wires
+   * - ``kfs_dma_ring:10:RING=1,BEAT_W=128``
+     - 31,309, 37,192
+     - 272.2
+     - 788.6
+     - 45.5
+     - 18.9
+     - 30
+     - 2,539
+     - pass
+   * - ``kfs_dedisp_walk_frame:10``
+     - 26,384, 26,678
+     - 37.1
+     - 550.0
+     - 29.9
+     - 9.7
+     - 10
+     - 4,404
+     - pass
+   * - ``kfs_dma_ring:13:RING=0``
+     - 48,870, 59,523
+     - 261.0
+     - 740.2
+     - 46.8
+     - 22.1
+     - 30
+     - 6,153
      - pass
 
 A pass in the check column means that ``syn/pnr_check.py`` passed, so the
-router reported no DRC violation and no net is left unrouted. The first
+router reported no DRC violation and no net is left unrouted. "BC without
+wires" marks a check from before the parasitics were read for each corner
+(see Sign-off check). The first
 attempts of ``kfs_dedisp_select`` and ``kfs_fft_cross`` repaired hold to
 0 ps and missed BC hold after routing (see Configuration).
+
+The routed netlist of the ``kfs_ctrl:10`` run of this table passed ``commit_running`` and ``irq_count`` against the model and left reset
+with every control output known in Icarus (``syn/netlist_test``, Netlist
+tests note).
 
 Earlier port budgets
 --------------------
 
-These 12 pieces are signed off only with the earlier port budgets, the
+These 9 pieces are signed off only with the earlier port budgets, the
 constraint file before commit ``891d86e`` (``git show
 891d86e^:syn/constraint.sdc``), whose minimum input and output delays were
 both +130.2 ps (5% of the cycle). Each row is one run of ``syn/pnr.sh`` with
 that file and passed ``syn/pnr_check.py`` with it. The rows are not of this
-tree in two ways:
+tree in three ways:
 
-- The constraint file is the earlier one, so the rows do not show that hold
-  is met between pieces.
-- Both DMA ring pieces ran on the RTL before the ring geometry repair, which
-  changed ``kfs_dma_ring``. No other piece's own RTL file has changed since
-  its row was recorded. Of the shared files, the package has since gained
-  the types and configuration fields of the transient search, and the
-  single-port RAM wrapper a choice of macro shape that is off by default.
+- The constraint file is the earlier one. Its budgets left 260 ps of every
+  link's hold check to neither side, so the rows do not show that hold is met
+  between pieces.
+- BC was timed without the routed wires (see Sign-off check).
+- No piece's own RTL file has changed since its row was recorded, but of the
+  shared files the package has since gained the types and configuration
+  fields of the transient search, and the single-port RAM wrapper a choice of
+  macro shape that is off by default.
 
 The hold repair targets were those of the configuration at the time, 30 ps
-for the DMA rings and the low half of the reorder buffer and 0 or 10 ps for
-the others. ``KFS_PNR_CORES`` was 6 for ``kfs_ingress`` and 2 to 8 for the
-others, with up to five pieces side by side.
+for the low half of the reorder buffer and 0 or 10 ps for the others.
+``KFS_PNR_CORES`` was 6 for ``kfs_ingress`` and 2 to 8 for the others, with
+up to five pieces side by side.
 
 .. list-table::
    :header-rows: 1
@@ -951,40 +990,10 @@ others, with up to five pieces side by side.
      - 0
      - 5,796
      - pass
-   * - ``kfs_dma_ring:13:RING=0``
-     - 48,455, 54,180
-     - 0
-     - 307.8
-     - 743.4
-     - 62.1
-     - 17.6
-     - 0
-     - 3,733
-     - pass
-   * - ``kfs_dma_ring:10:RING=1,BEAT_W=128``
-     - 31,748, 32,890
-     - 0
-     - 358.3
-     - 777.4
-     - 61.6
-     - 8.6
-     - 0
-     - 1,743
-     - pass, second attempt
-   * - ``kfs_dedisp_walk_frame:10``
-     - 26,380, 26,655
-     - 0
-     - 32.8
-     - 574.6
-     - 69.3
-     - 30.9
-     - 0
-     - 2,344
-     - pass, third attempt
 
 The worst BC hold paths of ``kfs_sk_control``, ``kfs_filterbank``,
-``kfs_integrator``, both DMA rings and the low half of the reorder buffer are
-write-data paths into RAM macros. The routed ``kfs_integrator`` netlist of
+``kfs_integrator`` and the low half of the reorder buffer are write-data paths
+into RAM macros. The routed ``kfs_integrator`` netlist of
 its row passed its netlist tests (Netlist tests note).
 
 Memory
@@ -1002,12 +1011,12 @@ which have fewer than 22,000 cells.
    * - Piece
      - Peak (GB)
      - Threads
+   * - ``kfs_dma_ring:13:RING=0``
+     - 21.1
+     - 8
    * - ``kfs_separate_half:13:HALF=1``
      - 20.9
      - 3
-   * - ``kfs_dma_ring:13:RING=0``
-     - 20.2
-     - 8
    * - ``kfs_separate_half:13:HALF=0``
      - 18.7
      - 3
@@ -1020,24 +1029,24 @@ which have fewer than 22,000 cells.
    * - ``kfs_integrator:10``
      - 13.2
      - not recorded
-   * - ``kfs_dma_ring:10:RING=1,BEAT_W=128``
-     - 12.5
-     - 8
    * - ``kfs_filterbank:10``
      - 12.1
      - 2 or 3
    * - ``kfs_ingress:10``
      - 11.9
      - 6
+   * - ``kfs_dma_ring:10:RING=1,BEAT_W=128``
+     - 11.6
+     - 4
    * - ``kfs_sk_control:10``
      - 11.1
      - 4
-   * - ``kfs_dedisp_walk_frame:10``
-     - 10.4
-     - 8
    * - ``kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65``
      - 9.9 or more (stopped in detailed routing)
      - not recorded
+   * - ``kfs_dedisp_walk_frame:10``
+     - 9.2
+     - 3
    * - ``kfs_dedisp_select:10``
      - 8.8
      - 2 or 3
@@ -1045,8 +1054,8 @@ which have fewer than 22,000 cells.
      - about 8
      - 2 or 3
    * - ``kfs_ctrl:10``
-     - 5.7
-     - 2 or 3
+     - 5.9
+     - 3
    * - ``kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101``
      - 6.6
      - 2
@@ -1105,26 +1114,22 @@ change.
 Not done
 --------
 
-- 12 of the 47 pieces have not been laid out with the composed port
-  budgets: ``kfs_ingress``, ``kfs_pfb_memory``, lane stages 0 and 1, both
-  halves of the reorder buffer, ``kfs_sk_control``, ``kfs_integrator``,
-  ``kfs_filterbank``, both DMA rings and ``kfs_dedisp_walk_frame``. Ring 1,
-  lane stage 1 and ``kfs_dedisp_walk_frame`` were started with them and
-  stopped before any sign-off figure, to free memory for other runs or
-  because they could not end in the time available.
-- Both DMA ring pieces have not been laid out on the RTL with the ring
-  geometry repair.
-- The 13 rows under Composed port budgets with a repair target of 0 have not
-  been laid out again with the 10 ps that ``make pnr`` now uses.
+- 9 of the 47 pieces have not been laid out with the composed port budgets:
+  ``kfs_ingress``, ``kfs_integrator``, ``kfs_filterbank``, ``kfs_pfb_memory``,
+  ``kfs_sk_control``, lane stages 0 and 1 and both halves of the reorder
+  buffer. Each needs 10 to 21 GB in detailed routing, so they run one or two
+  at a time on this machine.
+- 24 rows under Composed port budgets come from the check that timed BC
+  without the routed wires. Their runs are not on this machine, so they have
+  not been checked again.
+- The 2 rows under Composed port budgets with a repair target of 0 (lane
+  stages 4 and 6) have not been laid out again with the 10 ps that ``make
+  pnr`` now uses.
 - The skew budget between the reference flops of two pieces is not
   measured, because the top level is not laid out. Only ``link_hold`` shows
   on small netlists that the budgets compose within it.
 - ``kfs_separate`` whole, ``kfs_top`` and the units above their pieces have
   no layout (see Reorder buffer and Pieces).
-- The routed netlist of the present ``kfs_ctrl`` row was not tested. The
-  routed ``kfs_ctrl`` of release 1.0 passed ``commit_running`` and
-  ``irq_count`` against the model and left reset with every control output
-  known in Icarus (``syn/netlist_test``, Netlist tests note).
 - No piece has a sign-off miss outstanding. Every row of both tables
   passes, and the pieces listed above lack a run with the composed budgets
-  rather than have a failing one.
+  or with both corners' wires rather than have a failing one.

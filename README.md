@@ -186,8 +186,8 @@ dedispersed series.
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 3,599 s in CI on commit 3d23303. The last `.ci/run` here, on a clean clone of commit 87c1f06 with CI=true and an empty HOME, beside layout runs that held the load average near 30, took 4,436 s (lint 57 s, elab 96 s, coverage 2,713 s, mutants 1,567 s, formal beside them) and failed only on the time limit of `fft_unit` (Known issues) | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 35 of 47 pieces are laid out again and pass, among them `kfs_ctrl` on the repaired PPS checker (17,424 cells, setup +438.2/+761.1 ps, hold +19.0/+6.5 ps at WC/BC), the cross-lane stage on its second attempt (20,745 cells, hold +28.5/+11.2 ps), lane stages 2 to 6, `kfs_fft_frame`, `kfs_fft_cmul`, `kfs_twiddle`, the rotator and index pieces, `kfs_pfb_lane`, `kfs_stokes_channel`, `kfs_stokes_frame`, `kfs_sk_channel`, `kfs_sk_eval`, `kfs_sk_schedule`, `kfs_dma_axi_write`, `kfs_separate_frame`, `kfs_separate_pair`, `kfs_rst_sync` and all eight search pieces but `kfs_dedisp_walk_frame`. Thirteen of them repaired hold to the flow's 0 ps, before every piece was given 10 ps. The other 12 pieces (`kfs_ingress`, `kfs_integrator`, `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1, both halves of the reorder buffer, both DMA rings, whose RTL changed with the ring geometry repair, and `kfs_dedisp_walk_frame`) passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Layout note, Composed port budgets) | `make pnr` |
-| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized on this tree, routed in release 1.0), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check | `make netlist` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 38 of 47 pieces pass on the RTL of this tree, among them both DMA rings with the ring geometry repair (ring 0 at 13: 59,523 cells, setup +261.0/+740.2 ps, hold +46.8/+22.1 ps at WC/BC), `kfs_ctrl` on the repaired PPS checker (17,441 cells, setup +436.2/+748.3 ps, hold +25.4/+9.7 ps) and `kfs_dedisp_walk_frame`. 24 of the 38 rows come from a sign-off that timed BC without the routed wires (Known issues). The other 9 pieces passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Known issues) | `make pnr` |
+| Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized, and routed by `make pnr`, both on this tree), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the last `.ci/run`, on a clean clone of
@@ -206,7 +206,9 @@ comments, in search additions to the package that they do not use, in a RAM
 wrapper option that gives the same macros at full size, and in the name of
 one local parameter of `kfs_sk_channel` (`S2_MAX`). The top level is
 not timed as one block. Hold and reset removal are checked in layout, piece
-by piece, and between pieces they follow from the port budgets (see Layout).
+by piece, and between pieces laid out with the composed port budgets they
+follow from those budgets while the skew between pieces stays within 26 ps
+(see Layout).
 
 The `make targets` figures (`full_size`, `search_reference`, the target
 measurements with `full_rate_full_size`, and the FFT unit test at 2^17) were
@@ -258,10 +260,8 @@ than the clock edge at its reference flop, and each sending piece holds its
 outputs for 26 ps after its own edge, which covers the clock skew between the
 reference flops of two pieces up to that budget. So for the pieces laid out
 with these budgets, hold between pieces and removal of the synchronized
-`rst_n` follow from each piece's own sign-off. The suite's `link_hold` check
-times small pieces alone and joined in OpenSTA, with links into D and into
-the `RESETN` and `SETN` pins of an asynchronous reset flop, and the closest
-link passes hold by 27 ps and removal by 30 ps at BC with 24.6 ps of skew.
+`rst_n` follow from each piece's own sign-off, as the suite's `link_hold`
+check shows on small netlists (Layout note, Port delays).
 
 ## Status
 
@@ -287,16 +287,21 @@ search.
   which the full-size design also has. With the earlier port budgets the
   low half passed on its second attempt, after its hold repair target was
   raised to 30 ps.
-- Layout with the port budgets that compose is not complete: 12 of the 47
+- Layout with the port budgets that compose is not complete: 9 of the 47
   pieces have not been laid out with them (`kfs_ingress`, `kfs_integrator`,
-  `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1,
-  both halves of the reorder buffer, both DMA rings, whose RTL changed with
-  the ring geometry repair, and `kfs_dedisp_walk_frame`), and their sign-off
-  figures come from the earlier budgets, which left 260 ps of every link's
-  hold check to neither side. They need 10 to 21 GB each in routing, and
-  ring 0 and the reorder halves must run alone on this machine. The 26 ps
-  skew budget between pieces is not measured, because the top level is not
-  laid out.
+  `kfs_filterbank`, `kfs_pfb_memory`, `kfs_sk_control`, lane stages 0 and 1
+  and both halves of the reorder buffer), and their sign-off figures come
+  from the earlier budgets, which left 260 ps of every link's hold check to
+  neither side. They need 10 to 21 GB each in routing, and the reorder halves
+  must run alone on this machine. The 26 ps skew budget between pieces is not
+  measured, because the top level is not laid out.
+- Until commit 65f48a5 the layout sign-off read the routed parasitics for the
+  WC corner only and timed BC without wires. 24 rows with the composed
+  budgets and the 9 rows with the earlier ones come from that check, and
+  their runs are not on this machine to be checked again. On the 13 pieces
+  checked both ways, the wires at BC took up to 30.1 ps from BC setup and
+  added up to 3.8 ps to BC hold, and every slack stayed positive (Layout
+  note, Sign-off check).
 - The check of paths between units ran on five units timed on this tree and
   bounds for the other six, whose rows come from earlier commits with the
   same logic (Timing note, Results). `make timing` has not run over every
@@ -315,8 +320,7 @@ search.
   targets in CI), and `make targets` has not run on the RTL of this tree.
 - No netlist of `kfs_top` exists, so no netlist test covers the whole block
   at once, and the netlist tests are zero-delay. The FFT pieces ran in two
-  builds, each with the other half of the FFT as RTL. The routed `kfs_ctrl`
-  netlist of this tree was not tested.
+  builds, each with the other half of the FFT as RTL.
 - Record atomicity, the slot rule and the outstanding-write tracking are
   proved unbounded, for each ring alone and for both rings together on
   `kfs_dma`, in runs with at most seven records per ring and seven bursts
