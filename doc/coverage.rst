@@ -72,28 +72,24 @@ top-level testbench is built with Verilator ``-j`` at half the cores
 (``KFS_TB_JOBS``). Unit test builds and the four mutant workers keep ``-j 2``.
 The time limits of the suite and of the formal jobs only catch a hang.
 
-The last run of ``.ci/run`` was on a clean clone of commit 87c1f06 with
-CI=true and an empty HOME, beside layout runs that held the load average
-near 30 on eight cores. It took 4,436 s.
+The last run of ``.ci/run`` was on a clean clone of commit 65f48a5 with
+CI=true and an empty HOME, beside two to four layout runs on eight cores. It
+passed in 2,498 s.
 
 ========  =================  ====================================================
 Step      Wall time          Result
 ========  =================  ====================================================
-lint      57 s               pass
-elab      96 s               pass
-coverage  2,713 s            20 of 21 tests pass, the top-level suite 110 of 110
-                             runs; ``fft_unit`` fails at its time limit (below)
-mutants   1,567 s            47 of 48 caught, row 22 proved equivalent
+lint      38 s               pass
+elab      49 s               pass
+coverage  1,455 s            21 of 21 tests pass, the top-level suite 110 of 110
+                             runs
+mutants   949 s              47 of 48 caught, row 22 proved equivalent
 formal    beside the others  36 of 36 tasks pass
 ========  =================  ====================================================
 
-``fft_unit`` builds its testbench with coverage at three sizes, and on that
-load it passed sizes 10 and 11 and was stopped at its 900 s limit in the
-third build. Its limit is now 1,800 s. It ran again alone afterwards with
-``COVERAGE_DIR`` set, as ``make coverage`` runs it, and passed in 240 s. The
-longest tests of the ``.ci/run`` were ``top_level`` (2,027 s), ``ram_unit``
-(1,849 s) and ``ctrl_unit`` (1,213 s). The run missed the aim of half an
-hour, and no run of this tree was made on an otherwise idle machine.
+The longest tests of the run were ``top_level`` (1,013 s), ``ram_unit``
+(926 s) and ``ctrl_unit`` (624 s). The run missed the aim of half an hour,
+and no run of this tree was made on an otherwise idle machine.
 
 Exclusions
 ----------

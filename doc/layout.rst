@@ -483,16 +483,14 @@ Composed port budgets
 ---------------------
 
 The pieces below were laid out with the port budgets that compose (minimum
-input delay 0, minimum output delay -26 ps), 38 of the 47, on the RTL and
+input delay 0, minimum output delay -26 ps), 39 of the 47, on the RTL and
 constraint file of this tree, ``kfs_ctrl`` with the repaired PPS checker and
-both DMA rings with the ring geometry repair. The other 9 are under Earlier
+both DMA rings with the ring geometry repair. The other 8 are under Earlier
 port budgets. Cells are standard cells after detailed placement and in the
 final database, slack is in picoseconds, and wall time is the flow alone,
 without the check. A run that was held before detailed routing until memory
 was free counts the time it was held. The repair target column gives the
-hold margin that the run's repair used. Rows with 0 began before every piece
-was given 10 ps and ran with the flow's default, so ``make pnr`` on this tree
-repairs those pieces to 10 ps instead. The runs had one to eight threads
+hold margin that the run's repair used. The runs had one to eight threads
 each, beside up to four other layouts and the simulations of this tree.
 
 .. list-table::
@@ -590,14 +588,14 @@ each, beside up to four other layouts and the simulations of this tree.
      - 401
      - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=4,LATENCY=130``
-     - 11,962, 12,141
-     - 740.0
-     - 1,327.9
-     - 18.4
-     - 4.1
-     - 0
-     - 3,580
-     - pass, BC without wires
+     - 11,962, 12,171
+     - 743.0
+     - 1,309.8
+     - 24.5
+     - 8.3
+     - 10
+     - 1,985
+     - pass
    * - ``kfs_fft_sdf_stage:10:STAGE=5,LATENCY=135``
      - 13,018, 13,171
      - 592.6
@@ -608,14 +606,14 @@ each, beside up to four other layouts and the simulations of this tree.
      - 2,541
      - pass, BC without wires
    * - ``kfs_fft_sdf_stage:10:STAGE=6,LATENCY=141``
-     - 10,884, 10,976
-     - 837.0
-     - 1,369.5
-     - 10.0
-     - 2.5
-     - 0
-     - 3,357
-     - pass, BC without wires
+     - 10,884, 11,006
+     - 838.1
+     - 1,346.6
+     - 28.4
+     - 11.7
+     - 10
+     - 1,263
+     - pass
    * - ``kfs_fft_cross:10:LATENCY=146``
      - 20,490, 20,745
      - 383.9
@@ -850,6 +848,15 @@ each, beside up to four other layouts and the simulations of this tree.
      - 30
      - 6,153
      - pass
+   * - ``kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65``
+     - 22,447, 23,385
+     - 504.0
+     - 1,193.3
+     - 23.0
+     - 8.0
+     - 10
+     - 3,270
+     - pass
 
 A pass in the check column means that ``syn/pnr_check.py`` passed, so the
 router reported no DRC violation and no net is left unrouted. "BC without
@@ -865,7 +872,7 @@ tests note).
 Earlier port budgets
 --------------------
 
-These 9 pieces are signed off only with the earlier port budgets, the
+These 8 pieces are signed off only with the earlier port budgets, the
 constraint file before commit ``891d86e`` (``git show
 891d86e^:syn/constraint.sdc``), whose minimum input and output delays were
 both +130.2 ps (5% of the cycle). Each row is one run of ``syn/pnr.sh`` with
@@ -929,16 +936,6 @@ up to five pieces side by side.
      - 21.8
      - 0
      - 4,371
-     - pass
-   * - ``kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65``
-     - 22,440, 23,344
-     - 0
-     - 490.8
-     - 1,220.4
-     - 50.3
-     - 19.4
-     - 0
-     - 4,448
      - pass
    * - ``kfs_separate_half:13:HALF=0``
      - 27,045, 33,532
@@ -1042,8 +1039,8 @@ which have fewer than 22,000 cells.
      - 11.1
      - 4
    * - ``kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65``
-     - 9.9 or more (stopped in detailed routing)
-     - not recorded
+     - 10.1
+     - 3
    * - ``kfs_dedisp_walk_frame:10``
      - 9.2
      - 3
@@ -1060,7 +1057,7 @@ which have fewer than 22,000 cells.
      - 6.6
      - 2
    * - ``kfs_fft_sdf_stage`` ``STAGE=3`` to ``6``
-     - 3.6 to 5.4
+     - 3.6 to 5.4 (4.3 and 3.7 in the latest runs of 4 and 6)
      - 2
    * - ``kfs_sk_schedule:10``
      - 3.9
@@ -1114,17 +1111,13 @@ change.
 Not done
 --------
 
-- 9 of the 47 pieces have not been laid out with the composed port budgets:
+- 8 of the 47 pieces have not been laid out with the composed port budgets:
   ``kfs_ingress``, ``kfs_integrator``, ``kfs_filterbank``, ``kfs_pfb_memory``,
-  ``kfs_sk_control``, lane stages 0 and 1 and both halves of the reorder
-  buffer. Each needs 10 to 21 GB in detailed routing, so they run one or two
+  ``kfs_sk_control``, lane stage 0 and both halves of the reorder buffer. Each needs 10 to 21 GB in detailed routing, so they run one or two
   at a time on this machine.
-- 24 rows under Composed port budgets come from the check that timed BC
+- 22 rows under Composed port budgets come from the check that timed BC
   without the routed wires. Their runs are not on this machine, so they have
   not been checked again.
-- The 2 rows under Composed port budgets with a repair target of 0 (lane
-  stages 4 and 6) have not been laid out again with the 10 ps that ``make
-  pnr`` now uses.
 - The skew budget between the reference flops of two pieces is not
   measured, because the top level is not laid out. Only ``link_hold`` shows
   on small netlists that the budgets compose within it.
