@@ -411,6 +411,8 @@ The reasons in more detail:
   and 0.7 ps (``kfs_fft_cross``). 10 ps stays under the 19 ps that a
   flop-to-flop path keeps without repair, so shift registers get no hold
   buffers from it.
+- The BC misses above were timed without the routed wires at BC (see
+  Sign-off check).
 
 Running
 -------
