@@ -485,9 +485,9 @@ Composed port budgets
 ---------------------
 
 The pieces below were laid out with the port budgets that compose (minimum
-input delay 0, minimum output delay -26 ps), 39 of the 47, on the RTL and
+input delay 0, minimum output delay -26 ps), 40 of the 47, on the RTL and
 constraint file of this tree, ``kfs_ctrl`` with the repaired PPS checker and
-both DMA rings with the ring geometry repair. The other 8 are under Earlier
+both DMA rings with the ring geometry repair. The other 7 are under Earlier
 port budgets. Cells are standard cells after detailed placement and in the
 final database, slack is in picoseconds, and wall time is the flow alone,
 without the check. A run that was held before detailed routing until memory
@@ -583,12 +583,12 @@ each, beside up to four other layouts and the simulations of this tree.
    * - ``kfs_fft_rotator_frame:10:LATENCY=143``
      - 282, 305
      - 887.1
-     - 972.3
+     - 971.2
      - 13.1
-     - 7.9
+     - 9.7
      - 10
-     - 401
-     - pass, BC without wires
+     - 125
+     - pass
    * - ``kfs_fft_sdf_stage:10:STAGE=4,LATENCY=130``
      - 11,962, 12,171
      - 743.0
@@ -655,12 +655,12 @@ each, beside up to four other layouts and the simulations of this tree.
    * - ``kfs_dedisp_walk_lane:10``
      - 2,635, 2,687
      - 1,152.4
-     - 1,513.7
+     - 1,501.1
      - 30.9
-     - 14.5
+     - 15.4
      - 10
-     - 1,226
-     - pass, BC without wires
+     - 489
+     - pass
    * - ``kfs_dedisp_select:10``
      - 14,919, 15,093
      - 660.0
@@ -682,12 +682,12 @@ each, beside up to four other layouts and the simulations of this tree.
    * - ``kfs_separate_pair:13``
      - 4,652, 4,698
      - 914.6
-     - 1,411.2
+     - 1,385.5
      - 29.5
-     - 13.6
+     - 14.7
      - 10
-     - 1,177
-     - pass, BC without wires
+     - 504
+     - pass
    * - ``kfs_fft_sdf_stage:10:STAGE=3,LATENCY=118``
      - 15,329, 15,641
      - 512.9
@@ -718,12 +718,12 @@ each, beside up to four other layouts and the simulations of this tree.
    * - ``kfs_stokes_frame:10``
      - 2,152, 2,551
      - 1,282.5
-     - 1,572.4
+     - 1,558.7
      - 14.4
-     - 7.1
+     - 10.0
      - 10
-     - 914
-     - pass, BC without wires
+     - 462
+     - pass
    * - ``kfs_sk_channel:10``
      - 8,452, 8,860
      - 1,163.8
@@ -859,6 +859,15 @@ each, beside up to four other layouts and the simulations of this tree.
      - 10
      - 3,270
      - pass
+   * - ``kfs_pfb_memory:10``
+     - 20,935, 23,070
+     - 909.4
+     - 1,318.1
+     - 16.7
+     - 7.1
+     - 10
+     - 1,728
+     - pass
 
 A pass in the check column means that ``syn/pnr_check.py`` passed, so the
 router reported no DRC violation and no net is left unrouted. "BC without
@@ -874,7 +883,7 @@ tests note).
 Earlier port budgets
 --------------------
 
-These 8 pieces are signed off only with the earlier port budgets, the
+These 7 pieces are signed off only with the earlier port budgets, the
 constraint file before commit ``891d86e`` (``git show
 891d86e^:syn/constraint.sdc``), whose minimum input and output delays were
 both +130.2 ps (5% of the cycle). Each row is one run of ``syn/pnr.sh`` with
@@ -919,16 +928,6 @@ up to five pieces side by side.
      - 0
      - 8,776
      - pass
-   * - ``kfs_pfb_memory:10``
-     - 20,935, 22,425
-     - 0
-     - 938.9
-     - 1,354.2
-     - 43.7
-     - 9.6
-     - 0
-     - 3,404
-     - pass, second attempt
    * - ``kfs_fft_sdf_stage:10:STAGE=0,LATENCY=0``
      - 31,586, 33,358
      - 0
@@ -1023,8 +1022,8 @@ which have fewer than 22,000 cells.
      - 15.2
      - not recorded
    * - ``kfs_pfb_memory:10``
-     - 13.6
-     - 4
+     - 14.7
+     - 6
    * - ``kfs_integrator:10``
      - 13.2
      - not recorded
@@ -1113,11 +1112,11 @@ change.
 Not done
 --------
 
-- 8 of the 47 pieces have not been laid out with the composed port budgets:
-  ``kfs_ingress``, ``kfs_integrator``, ``kfs_filterbank``, ``kfs_pfb_memory``,
-  ``kfs_sk_control``, lane stage 0 and both halves of the reorder buffer. Each needs 10 to 21 GB in detailed routing, so they run one or two
+- 7 of the 47 pieces have not been laid out with the composed port budgets:
+  ``kfs_ingress``, ``kfs_integrator``, ``kfs_filterbank``, ``kfs_sk_control``,
+  lane stage 0 and both halves of the reorder buffer. Each needs 10 to 21 GB in detailed routing, so they run one or two
   at a time on this machine.
-- 22 rows under Composed port budgets come from the check that timed BC
+- 18 rows under Composed port budgets come from the check that timed BC
   without the routed wires. Their runs are not on this machine, so they have
   not been checked again.
 - The skew budget between the reference flops of two pieces is not
