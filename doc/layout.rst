@@ -799,12 +799,12 @@ each, beside up to four other layouts and the simulations of this tree.
    * - ``kfs_fft_frame:10``
      - 5,985, 7,307
      - 760.6
-     - 913.7
+     - 907.6
      - 23.0
-     - 9.1
+     - 10.4
      - 10
-     - 1,913
-     - pass, BC without wires
+     - 846
+     - pass
    * - ``kfs_dedisp_curve:14``
      - 9,150, 9,308
      - 765.2
@@ -1116,7 +1116,7 @@ Not done
   ``kfs_ingress``, ``kfs_integrator``, ``kfs_filterbank``, ``kfs_sk_control``,
   lane stage 0 and both halves of the reorder buffer. Each needs 10 to 21 GB in detailed routing, so they run one or two
   at a time on this machine.
-- 18 rows under Composed port budgets come from the check that timed BC
+- 17 rows under Composed port budgets come from the check that timed BC
   without the routed wires. Their runs are not on this machine, so they have
   not been checked again.
 - The skew budget between the reference flops of two pieces is not
