@@ -97,3 +97,8 @@ ifeq ($(KFS_TOP)$(findstring HALF 0,$(KFS_TOP_PARAMS)),kfs_separate_halfHALF 0)
 export HOLD_SLACK_MARGIN ?= 30
 endif
 export HOLD_SLACK_MARGIN ?= 10
+
+ifeq ($(KFS_TOP),kfs_sk_control)
+export PRE_CTS_TCL = $(KFS_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KFS_ROOT)/syn/hold_buffers.tcl
+endif

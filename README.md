@@ -186,7 +186,7 @@ dedispersed series.
 | Planted faults, the 48 rows of `dv/mutants/mutants.tsv` (24 control, 24 data, rows 41 to 52 on the search's lines) | every one caught, at most two waived as equivalent | 47 of 48 caught. Row 22 survives its test and is proved equivalent by eqy (`dv/mutants/mutant_22.eqy`), the one waiver | `make mutants` |
 | Formal proofs of the shadow-register commit, DMA outstanding writes and record atomicity, and of the transient search's overlay port and candidate queue | every task passes, a bounded one with its depth | 36 of 36 tasks pass. Unbounded: the commit and APB progress, the DMA write master with a free slave that may break AXI4, and the slot rule, outstanding-write tracking and record atomicity for each ring alone and both rings together (at most 7 records per ring and 7 bursts outstanding), every table answer within its unit's bound, the delay curve table included, and by induction that the search's overlay port leaves the filterbank's cycles and table bound unchanged (a miter against the filterbank without the port) and that the candidate queue loses, duplicates and reorders nothing. Bounded: the DMA system task at 28 cycles. Reachability covers reached | `make formal` |
 | Wall time of `make ci` | about half an hour | 3,471 s in CI on commit 622ac4c. The last `.ci/run` here, on a clean clone of commit 65f48a5 with CI=true and an empty HOME, beside two to four layout runs, passed in 2,498 s (lint 38 s, elab 49 s, coverage 1,455 s, mutants 949 s, formal beside them) | `make ci` |
-| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 40 of 47 pieces pass on the RTL of this tree, among them both DMA rings with the ring geometry repair (ring 0 at 13: 59,523 cells, setup +261.0/+740.2 ps, hold +46.8/+22.1 ps at WC/BC), `kfs_ctrl` on the repaired PPS checker (17,441 cells, setup +436.2/+748.3 ps, hold +25.4/+9.7 ps), `kfs_dedisp_walk_frame`, lane stage 1 and `kfs_pfb_memory`. 17 of the 40 rows come from a sign-off that timed BC without the routed wires (Known issues). The other 7 pieces passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Known issues) | `make pnr` |
+| Layout, sign-off at the slow (WC) and fast (BC) corners | every piece routed, no router DRC violation, no negative setup or hold slack, with separate minimum and maximum delays on all ports | With the port budgets that compose (minimum input delay 0, minimum output delay -26 ps), 41 of 47 pieces pass on the RTL of this tree, among them both DMA rings with the ring geometry repair (ring 0 at 13: 59,523 cells, setup +261.0/+740.2 ps, hold +46.8/+22.1 ps at WC/BC), `kfs_ctrl` on the repaired PPS checker (17,441 cells, setup +436.2/+748.3 ps, hold +25.4/+9.7 ps), `kfs_dedisp_walk_frame`, lane stage 1, `kfs_pfb_memory` and `kfs_sk_control`, the last on its second attempt with a larger hold buffer limit. 16 of the 41 rows come from a sign-off that timed BC without the routed wires (Known issues). The other 6 pieces passed only with the earlier budgets (minimum +130 ps on inputs and outputs), which do not compose (Known issues) | `make pnr` |
 | Synthesized netlist in a top-level test, and reset from X in Icarus | pass | every layout piece of `kfs_fft` (in two builds), the four layout pieces of `kfs_separate` at 13 (one build), `kfs_dma` whole at 10 and by its pieces at 13, the eight pieces of `kfs_pfb`, `kfs_stokes` and `kfs_sk` (one build), the eight search pieces with `kfs_filterbank` at 13 (one build, `search_heaviest_13` with 291 of 291 ring 1 records and 24 queue entries, and `white_noise_13`), and `kfs_ctrl` (synthesized, and routed by `make pnr`, both on this tree), `kfs_ingress`, `kfs_filterbank` and `kfs_stokes` with `kfs_integrator` as whole units at 10 pass their cases against the model and the reset check, as does the routed `kfs_integrator` (also with `commit_before_dump` and `stop_before_dump`). `kfs_pfb` and `kfs_sk` whole pass the reset check | `make netlist` |
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
@@ -281,17 +281,16 @@ search.
   which the full-size design also has. With the earlier port budgets the
   low half passed on its second attempt, after its hold repair target was
   raised to 30 ps.
-- Layout with the port budgets that compose is not complete: 7 of the 47
+- Layout with the port budgets that compose is not complete: 6 of the 47
   pieces have not been laid out with them (`kfs_ingress`, `kfs_integrator`,
-  `kfs_filterbank`, `kfs_sk_control`, lane stage 0 and both halves of the
-  reorder buffer), and their sign-off figures come
+  `kfs_filterbank`, lane stage 0 and both halves of the reorder buffer), and their sign-off figures come
   from the earlier budgets, which left 260 ps of every link's hold check to
-  neither side. They need 10 to 21 GB each in routing, and the reorder halves
+  neither side. They need 12 to 21 GB each in routing, and the reorder halves
   must run alone on this machine. The 26 ps skew budget between pieces is not
   measured, because the top level is not laid out.
 - Until commit 65f48a5 the layout sign-off read the routed parasitics for the
-  WC corner only and timed BC without wires. 17 rows with the composed
-  budgets and the 7 rows with the earlier ones come from that check, and
+  WC corner only and timed BC without wires. 16 rows with the composed
+  budgets and the 6 rows with the earlier ones come from that check, and
   their runs are not on this machine to be checked again. On the 13 pieces
   checked both ways, the wires at BC took up to 30.1 ps from BC setup and
   added up to 3.8 ps to BC hold, and every slack stayed positive (Layout
