@@ -191,7 +191,8 @@ dedispersed series.
 
 Rows whose target is `make lint`, `make elab`, `make coverage`, `make mutants`,
 `make formal` or `make ci` come from the last `.ci/run`, on a clean clone of
-commit 65f48a5. After it came only changes to the README and the notes. The dB and LSB figures of the FFT
+commit 65f48a5. After it came changes to the README and the notes and the
+hold buffer limit of `kfs_sk_control`'s layout, which CI does not run. The dB and LSB figures of the FFT
 and twiddle unit tests are those given in their notes.
 
 The `make timing` rows of `kfs_ctrl`, `kfs_dma`, `kfs_ingress`,
