@@ -6,7 +6,8 @@ time, from one configuration (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). A piece is a unit or a submodule of a unit at a
 reduced ``LOG2_POINTS``. Detailed routing of the largest pieces takes up to
 21 GB (see Memory), so we keep a piece near 30,000 cells, and several pieces
-run side by side as memory allows. ``PNR_PIECES`` in the Makefile lists the 47 pieces.
+run side by side as memory allows. ``PNR_PIECES`` in the Makefile lists the
+47 pieces.
 
 Pieces
 ------
@@ -29,7 +30,8 @@ value that ``kfs_fft`` gives its instance at 10. The four rotator frames
 differ only in it and are four pieces.
 
 We size the pieces from the flow's synthesis step (``KFS_PNR_TARGET=synth
-syn/pnr.sh <module> <size> [NAME=VALUE ...]``), which stops after synthesis and prints the cell count.
+syn/pnr.sh <module> <size> [NAME=VALUE ...]``), which stops after synthesis
+and prints the cell count.
 The counts below are standard cells after synthesis, before the buffers and
 tap cells of placement.
 
@@ -437,7 +439,8 @@ line picks some, for example::
    make pnr PNR_PIECES="kfs_integrator:10 kfs_fft_sdf_stage:10:STAGE=1,LATENCY=65"
 
 Each piece has its own work area, ``build/pnr/<module>_<size>`` with the
-parameters appended (``kfs_fft_sdf_stage_10_STAGE1_LATENCY65``). ``KFS_PNR_CORES`` sets
+parameters appended (``kfs_fft_sdf_stage_10_STAGE1_LATENCY65``).
+``KFS_PNR_CORES`` sets
 the flow's threads, ``KFS_PNR_TIMEOUT`` its time limit (4 hours), and
 ``KFS_PNR_CHECK_ONLY=1`` repeats only the check on an earlier run.
 
@@ -783,7 +786,6 @@ each, beside up to four other layouts and the simulations of this tree.
      - 10
      - 821
      - pass
-.. kfs_sk_control:10: no check line, rc=1, wall 2477; []
    * - ``kfs_fft_sdf_stage:10:STAGE=2,LATENCY=101``
      - 16,096, 16,684
      - 634.1
@@ -900,8 +902,9 @@ wires" marks a check from before the parasitics were read for each corner
 attempts of ``kfs_dedisp_select`` and ``kfs_fft_cross`` repaired hold to
 0 ps and missed BC hold after routing (see Configuration).
 
-The routed netlist of the ``kfs_ctrl:10`` run of this table passed ``commit_running`` and ``irq_count`` against the model and left reset
-with every control output known in Icarus (``syn/netlist_test``, Netlist
+The routed netlist of the ``kfs_ctrl:10`` run of this table passed
+``commit_running`` and ``irq_count`` against the model and left reset with
+every control output known in Icarus (``syn/netlist_test``, Netlist
 tests note).
 
 Earlier port budgets
@@ -1004,8 +1007,9 @@ up to five pieces side by side.
      - pass
 
 The worst BC hold paths of ``kfs_filterbank``, ``kfs_integrator`` and the low
-half of the reorder buffer are write-data paths into RAM macros. The routed ``kfs_integrator`` netlist of
-its row passed its netlist tests (Netlist tests note).
+half of the reorder buffer are write-data paths into RAM macros. The routed
+``kfs_integrator`` netlist of its row passed its netlist tests (Netlist tests
+note).
 
 Memory
 ------
@@ -1127,8 +1131,8 @@ Not done
 
 - 6 of the 47 pieces have not been laid out with the composed port budgets:
   ``kfs_ingress``, ``kfs_integrator``, ``kfs_filterbank``, lane stage 0 and
-  both halves of the reorder buffer. Each needs 12 to 21 GB in detailed routing, so they run one or two
-  at a time on this machine.
+  both halves of the reorder buffer. Each needs 12 to 21 GB in detailed
+  routing, so they run one or two at a time on this machine.
 - 16 rows under Composed port budgets come from the check that timed BC
   without the routed wires. Their runs are not on this machine, so they have
   not been checked again.

@@ -284,11 +284,12 @@ search.
   raised to 30 ps.
 - Layout with the port budgets that compose is not complete: 6 of the 47
   pieces have not been laid out with them (`kfs_ingress`, `kfs_integrator`,
-  `kfs_filterbank`, lane stage 0 and both halves of the reorder buffer), and their sign-off figures come
-  from the earlier budgets, which left 260 ps of every link's hold check to
-  neither side. They need 12 to 21 GB each in routing, and the reorder halves
-  must run alone on this machine. The 26 ps skew budget between pieces is not
-  measured, because the top level is not laid out.
+  `kfs_filterbank`, lane stage 0 and both halves of the reorder buffer), and
+  their sign-off figures come from the earlier budgets, which left 260 ps of
+  every link's hold check to neither side. They need 12 to 21 GB each in
+  routing, and the reorder halves must run alone on this machine. The 26 ps
+  skew budget between pieces is not measured, because the top level is not
+  laid out.
 - Until commit 65f48a5 the layout sign-off read the routed parasitics for the
   WC corner only and timed BC without wires. 16 rows with the composed
   budgets and the 6 rows with the earlier ones come from that check, and
